@@ -1,0 +1,523 @@
+// =============================================================================
+// opd_pkg.sv : shared types and configuration of the controller
+// =============================================================================
+
+package opd_pkg;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // AXI ports
+  localparam int unsigned NumPorts   = 4;
+  localparam int unsigned PortW      = 2;
+  localparam int unsigned AxiAddrW   = 36;
+  localparam int unsigned AxiDataW   = 256;
+  localparam int unsigned AxiStrbW   = AxiDataW / 8;
+  localparam int unsigned AxiIdW     = 8;
+  localparam int unsigned AxiLenW    = 8;
+  localparam int unsigned AxiQosW    = 4;
+  localparam int unsigned AxiUserW   = 1;
+
+  // APB port
+  localparam int unsigned ApbAddrW   = 12;
+  localparam int unsigned ApbDataW   = 32;
+
+  // Lines and code words
+  localparam int unsigned LineBytes  = 64;
+  localparam int unsigned LineOffW   = 6;
+  localparam int unsigned LineW      = LineBytes * 8;
+  localparam int unsigned LineStrbW  = LineBytes;
+  localparam int unsigned LineAddrW  = AxiAddrW - LineOffW;
+  localparam int unsigned BeatsPerLine = LineW / AxiDataW;
+  localparam int unsigned DataWordW  = 64;
+  localparam int unsigned CheckW     = 8;
+  localparam int unsigned CodeWordW  = DataWordW + CheckW;
+  localparam int unsigned BurstLen   = 8;
+  localparam int unsigned CodeLineW  = CodeWordW * BurstLen;
+  localparam int unsigned LanesPerBeat = CodeWordW / 8;
+  localparam int unsigned DbiLineW   = LanesPerBeat * BurstLen;
+
+  // DRAM geometry
+  localparam int unsigned MaxRanks   = 2;
+  localparam int unsigned RankW      = 1;
+  localparam int unsigned NumBg      = 4;
+  localparam int unsigned BgW        = 2;
+  localparam int unsigned BanksPerBg = 4;
+  localparam int unsigned BaW        = 2;
+  localparam int unsigned BanksPerRank = NumBg * BanksPerBg;
+  localparam int unsigned NumBanks   = MaxRanks * BanksPerRank;
+  localparam int unsigned BankW      = RankW + BgW + BaW;
+  localparam int unsigned RowW       = 17;
+  localparam int unsigned ColW       = 10;
+  localparam int unsigned ColLineW   = ColW - 3;
+  localparam int unsigned MinRowBits = 15;
+
+  // DFI at 1:4
+  localparam int unsigned DfiPhases  = 4;
+  localparam int unsigned DfiAddrW   = 18;
+  localparam int unsigned DfiDataW   = 2 * CodeWordW;
+  localparam int unsigned DfiDbiW    = 2 * LanesPerBeat;
+
+  // Queues and buffers
+  localparam int unsigned RdqDepth   = 64;
+  localparam int unsigned WrqDepth   = 64;
+  localparam int unsigned QIdxW      = 6;
+  localparam int unsigned UrgentRsv  = 8;
+  localparam int unsigned RobDepth   = 32;
+  localparam int unsigned RobIdxW    = 5;
+  localparam int unsigned PortWdbLines = 4;
+  localparam int unsigned InflightDepth = 32;
+  localparam int unsigned HistDepth  = 64;
+  localparam int unsigned MergeDepth = 4;
+  localparam int unsigned NumMntSrc  = 2;
+
+  // Register field widths
+  localparam int unsigned TimW       = 8;
+  localparam int unsigned TimLongW   = 11;
+  localparam int unsigned RefiW      = 16;
+  localparam int unsigned LatW       = 6;
+  localparam int unsigned AgeW       = 16;
+  localparam int unsigned IntervalW  = 24;
+  localparam int unsigned MrW        = 18;
+
+  // ===========================================================================
+  // AXI4 and APB4 structs
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    AxiBurstFixed = 2'b00,
+    AxiBurstIncr  = 2'b01,
+    AxiBurstWrap  = 2'b10
+  } opd_axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AxiRespOkay   = 2'b00,
+    AxiRespExOkay = 2'b01,
+    AxiRespSlvErr = 2'b10,
+    AxiRespDecErr = 2'b11
+  } opd_axi_resp_e;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    logic [AxiLenW-1:0]  len;
+    logic [2:0]          size;
+    opd_axi_burst_e      burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [AxiQosW-1:0]  qos;
+    logic [3:0]          region;
+  } opd_axi_ax_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } opd_axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    opd_axi_resp_e     resp;
+  } opd_axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiDataW-1:0] data;
+    opd_axi_resp_e       resp;
+    logic                last;
+    logic [AxiUserW-1:0] user;
+  } opd_axi_r_t;
+
+  typedef struct packed {
+    opd_axi_ax_t aw;
+    logic        aw_valid;
+    opd_axi_w_t  w;
+    logic        w_valid;
+    logic        b_ready;
+    opd_axi_ax_t ar;
+    logic        ar_valid;
+    logic        r_ready;
+  } opd_axi_req_t;
+
+  typedef struct packed {
+    logic       aw_ready;
+    logic       w_ready;
+    opd_axi_b_t b;
+    logic       b_valid;
+    logic       ar_ready;
+    opd_axi_r_t r;
+    logic       r_valid;
+  } opd_axi_rsp_t;
+
+  typedef struct packed {
+    logic [ApbAddrW-1:0]   paddr;
+    logic [2:0]            pprot;
+    logic                  psel;
+    logic                  penable;
+    logic                  pwrite;
+    logic [ApbDataW-1:0]   pwdata;
+    logic [ApbDataW/8-1:0] pstrb;
+  } opd_apb_req_t;
+
+  typedef struct packed {
+    logic                pready;
+    logic [ApbDataW-1:0] prdata;
+    logic                pslverr;
+  } opd_apb_rsp_t;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    PageOpen   = 2'd0,
+    PageClosed = 2'd1,
+    PageTimer  = 2'd2
+  } opd_page_e;
+
+  typedef enum logic [1:0] {
+    Ref1x = 2'd0,
+    Ref2x = 2'd1,
+    Ref4x = 2'd2
+  } opd_ref_mode_e;
+
+  // DRAM timing, every field in nCK
+  typedef struct packed {
+    logic [TimW-1:0]     rcd;
+    logic [TimW-1:0]     rp;
+    logic [TimW-1:0]     ras;
+    logic [TimW-1:0]     rc;
+    logic [TimW-1:0]     rtp;
+    logic [TimW-1:0]     wr;
+    logic [TimW-1:0]     rrd_s;
+    logic [TimW-1:0]     rrd_l;
+    logic [TimW-1:0]     faw;
+    logic [TimW-1:0]     ccd_s;
+    logic [TimW-1:0]     ccd_l;
+    logic [TimW-1:0]     wtr_s;
+    logic [TimW-1:0]     wtr_l;
+    logic [TimW-1:0]     mrd;
+    logic [TimW-1:0]     mod;
+    logic [TimW-1:0]     cke;
+    logic [TimW-1:0]     xp;
+    logic [TimW-1:0]     zqcs;
+    logic [TimW-1:0]     cksre;
+    logic [TimW-1:0]     cksrx;
+    logic [TimW-1:0]     ckesr;
+    logic [TimLongW-1:0] rfc1;
+    logic [TimLongW-1:0] rfc2;
+    logic [TimLongW-1:0] rfc4;
+    logic [TimLongW-1:0] xs;
+    logic [TimLongW-1:0] xsdll;
+    logic [TimLongW-1:0] zqinit;
+    logic [TimLongW-1:0] zqoper;
+    logic [TimLongW-1:0] xpr;
+    logic [RefiW-1:0]    refi;
+  } opd_tim_t;
+
+  // CAS latencies and turnarounds, nCK
+  typedef struct packed {
+    logic [LatW-1:0] cl;
+    logic [LatW-1:0] cwl;
+    logic [LatW-1:0] al;
+    logic [3:0]      pl;
+    logic [3:0]      rd_dbi_add;
+    logic [TimW-1:0] rtw;
+    logic [TimW-1:0] rtr_rank;
+    logic [TimW-1:0] wtw_rank;
+    logic [TimW-1:0] wtr_rank;
+  } opd_lat_t;
+
+  // PHY latencies and command phases
+  typedef struct packed {
+    logic [LatW-1:0] phy_wrlat;
+    logic [LatW-1:0] rddata_en;
+    logic [3:0]      phy_rdlat;
+    logic [1:0]      rd_phase;
+    logic [1:0]      wr_phase;
+    logic [1:0]      act_phase;
+    logic [1:0]      pre_phase;
+  } opd_phy_t;
+
+  typedef struct packed {
+    logic       two_ranks;
+    logic [1:0] row_sel;
+    logic       bank_hash;
+  } opd_map_t;
+
+  typedef struct packed {
+    opd_page_e [MaxRanks-1:0] policy;
+    logic [15:0]              timer;
+  } opd_page_t;
+
+  typedef struct packed {
+    logic [6:0] wr_hi_wm;
+    logic [6:0] wr_lo_wm;
+    logic [6:0] drain_min;
+    logic [6:0] drain_max;
+    logic [7:0] rank_run;
+  } opd_sched_t;
+
+  typedef struct packed {
+    logic [PortW-1:0]   urgent_port;
+    logic               urgent_port_en;
+    logic [AxiQosW-1:0] qos_thresh;
+    logic               qos_en;
+  } opd_qos_t;
+
+  typedef struct packed {
+    logic       enable;
+    logic [7:0] rate;
+    logic [7:0] burst;
+  } opd_regul_t;
+
+  typedef struct packed {
+    logic [AgeW-1:0] urgent;
+    logic [AgeW-1:0] read;
+    logic [AgeW-1:0] write;
+    logic [AgeW-1:0] scrub;
+  } opd_age_t;
+
+  typedef struct packed {
+    logic          enable;
+    opd_ref_mode_e mode;
+    logic          pull_in;
+  } opd_ref_t;
+
+  typedef struct packed {
+    logic                 zq_en;
+    logic [IntervalW-1:0] zq_interval;
+    logic                 pd_en;
+    logic                 sr_en;
+    logic [15:0]          pd_idle;
+    logic [15:0]          sr_idle;
+    logic                 ctrlupd_en;
+    logic [IntervalW-1:0] ctrlupd_interval;
+  } opd_pwr_t;
+
+  typedef struct packed {
+    logic                 enable;
+    logic [IntervalW-1:0] interval;
+    logic [LineAddrW-1:0] start;
+    logic [LineAddrW-1:0] stop;
+  } opd_scrub_cfg_t;
+
+  typedef struct packed {
+    logic       wr_dbi;
+    logic       rd_dbi;
+    logic       parity;
+    logic [7:0] alert_window;
+    logic [3:0] alert_retry;
+  } opd_feat_t;
+
+  typedef struct packed {
+    logic [MaxRanks-1:0][MaxRanks-1:0] wr;
+    logic [MaxRanks-1:0][MaxRanks-1:0] rd;
+  } opd_odt_t;
+
+  // Index k holds MRk, programmed at initialization
+  typedef logic [6:0][MrW-1:0] opd_mr_t;
+
+  typedef struct packed {
+    opd_tim_t                  tim;
+    opd_lat_t                  lat;
+    opd_phy_t                  phy;
+    opd_map_t                  map;
+    opd_page_t                 page;
+    opd_sched_t                sched;
+    opd_qos_t                  qos;
+    opd_regul_t [NumPorts-1:0] regul;
+    opd_age_t                  age;
+    opd_ref_t                  refresh;
+    opd_pwr_t                  pwr;
+    opd_scrub_cfg_t            scrub;
+    opd_feat_t                 feat;
+    opd_odt_t                  odt;
+    opd_mr_t                   mr;
+  } opd_cfg_t;
+
+  // ===========================================================================
+  // Line requests between port, arbiter and queues
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [LineAddrW-1:0] addr;
+    logic [AxiQosW-1:0]   qos;
+    logic [RobIdxW-1:0]   slot;
+  } opd_rd_line_t;
+
+  typedef struct packed {
+    logic [LineAddrW-1:0] addr;
+    logic [AxiQosW-1:0]   qos;
+    logic [LineW-1:0]     data;
+    logic [LineStrbW-1:0] strb;
+  } opd_wr_line_t;
+
+  typedef struct packed {
+    logic [RankW-1:0]    rank;
+    logic [BgW-1:0]      bg;
+    logic [BaW-1:0]      ba;
+    logic [RowW-1:0]     row;
+    logic [ColLineW-1:0] col;
+  } opd_daddr_t;
+
+  typedef enum logic [1:0] {
+    ClsNormal = 2'd0,
+    ClsUrgent = 2'd1,
+    ClsScrub  = 2'd2
+  } opd_cls_e;
+
+  typedef struct packed {
+    opd_daddr_t         daddr;
+    opd_cls_e           cls;
+    logic [PortW-1:0]   port;
+    logic [RobIdxW-1:0] slot;
+  } opd_rq_ins_t;
+
+  typedef struct packed {
+    opd_daddr_t       daddr;
+    opd_cls_e         cls;
+    logic             partial;
+    logic [PortW-1:0] port;
+  } opd_wq_ins_t;
+
+  typedef struct packed {
+    logic [QIdxW-1:0]     idx;
+    logic [LineW-1:0]     data;
+    logic [LineStrbW-1:0] strb;
+  } opd_wdb_ins_t;
+
+  // ===========================================================================
+  // Issue bundle
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    DstPort  = 2'd0,
+    DstMerge = 2'd1,
+    DstScrub = 2'd2,
+    DstDrop  = 2'd3
+  } opd_dst_e;
+
+  // Destination of a returned line
+  typedef struct packed {
+    opd_dst_e           dst;
+    logic [PortW-1:0]   port;
+    logic [RobIdxW-1:0] slot;
+    logic [QIdxW-1:0]   widx;
+  } opd_rtag_t;
+
+  typedef enum logic [1:0] {
+    CasRd  = 2'd0,
+    CasWr  = 2'd1,
+    CasFwd = 2'd2
+  } opd_cas_e;
+
+  // widx is the WDB word for CasWr and CasFwd, and the merge target of an RMW read
+  typedef struct packed {
+    logic       valid;
+    opd_cas_e   kind;
+    logic       ap;
+    opd_daddr_t daddr;
+    opd_rtag_t  tag;
+  } opd_cas_t;
+
+  typedef struct packed {
+    logic       valid;
+    opd_daddr_t daddr;
+  } opd_act_t;
+
+  typedef enum logic [3:0] {
+    McNone = 4'd0,
+    McPre  = 4'd1,
+    McPrea = 4'd2,
+    McRef  = 4'd3,
+    McMrs  = 4'd4,
+    McZqcs = 4'd5,
+    McZqcl = 4'd6,
+    McPde  = 4'd7,
+    McPdx  = 4'd8,
+    McSre  = 4'd9,
+    McSrx  = 4'd10
+  } opd_mc_e;
+
+  // PRE and maintenance slot; addr carries the MRS opcode
+  typedef struct packed {
+    opd_mc_e               cmd;
+    logic [RankW-1:0]      rank;
+    logic [BgW-1:0]        bg;
+    logic [BaW-1:0]        ba;
+    logic [DfiAddrW-1:0]   addr;
+  } opd_mcmd_t;
+
+  typedef struct packed {
+    opd_cas_t  cas;
+    opd_act_t  act;
+    opd_mcmd_t mc;
+  } opd_bundle_t;
+
+  // ===========================================================================
+  // Bank readiness and open rows
+  // ===========================================================================
+
+  // Bank index is {rank, bg, ba}
+  typedef struct packed {
+    logic [NumBanks-1:0] act;
+    logic [NumBanks-1:0] rd;
+    logic [NumBanks-1:0] wr;
+    logic [NumBanks-1:0] pre;
+    logic [MaxRanks-1:0] prea;
+    logic [MaxRanks-1:0] refresh;
+    logic [MaxRanks-1:0] mrs;
+    logic [MaxRanks-1:0] zq;
+    logic [MaxRanks-1:0] pde;
+    logic [MaxRanks-1:0] pdx;
+    logic [MaxRanks-1:0] sre;
+    logic [MaxRanks-1:0] srx;
+  } opd_ready_t;
+
+  typedef struct packed {
+    logic [NumBanks-1:0]           open;
+    logic [NumBanks-1:0][RowW-1:0] row;
+  } opd_rows_t;
+
+  // ===========================================================================
+  // Data paths
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                 valid;
+    opd_rtag_t            tag;
+    opd_daddr_t           daddr;
+    logic [LineW-1:0]     data;
+    logic [BurstLen-1:0]  ue;
+    logic [BurstLen-1:0]  ce;
+  } opd_rret_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [QIdxW-1:0] idx;
+  } opd_widx_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             ue;
+    logic             scrub;
+    opd_daddr_t       daddr;
+    logic [7:0]       syndrome;
+  } opd_ecc_evt_t;
+
+  // ===========================================================================
+  // Queue and scheduler internal types
+  // ===========================================================================
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+
+  function automatic logic [BankW-1:0] bank_index(opd_daddr_t daddr);
+    return {daddr.rank, daddr.bg, daddr.ba};
+  endfunction
+
+endpackage
