@@ -317,6 +317,12 @@ package opd_pkg;
     logic [MaxRanks-1:0][MaxRanks-1:0] rd;
   } opd_odt_t;
 
+  // Power-up waits, in units of 16 controller cycles
+  typedef struct packed {
+    logic [15:0] reset_low;
+    logic [15:0] cke_wait;
+  } opd_init_cfg_t;
+
   // Index k holds MRk, programmed at initialization
   typedef logic [6:0][MrW-1:0] opd_mr_t;
 
@@ -335,6 +341,7 @@ package opd_pkg;
     opd_scrub_cfg_t            scrub;
     opd_feat_t                 feat;
     opd_odt_t                  odt;
+    opd_init_cfg_t             init;
     opd_mr_t                   mr;
   } opd_cfg_t;
 

@@ -1,0 +1,773 @@
+==========================================
+Oropendola-DMC Interface Specification
+==========================================
+
+1. Block summary
+================
+
+Oropendola-DMC is a DDR4 memory controller for one 72-bit channel of x8
+devices with ECC. It serves four AXI4 slave ports and one APB4 register port,
+and drives the PHY through DFI at a 1:4 frequency ratio. One or two ranks are
+supported, each with 16 banks in four bank groups. Every speed bin from
+DDR4-1600 to DDR4-3200 is selected by register values alone. The controller
+clock ``clk_i`` runs at one quarter of the DRAM clock (400 MHz at DDR4-3200).
+
+The testbench models the PHY and the DRAM devices. Channel interleaving
+belongs to the SoC fabric, so every address seen here is channel-local.
+
+2. Ports
+========
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+The block has one clock and one reset domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Controller clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released synchronously
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level, high while any enabled ``INT_STATUS`` bit is set
+
+2.2 AXI4 slave ports
+--------------------
+
+Four identical AXI4 slave ports are given as arrays of the request and
+response structs ``axi_req_t`` and ``axi_rsp_t`` (type parameters of
+``opd_top``, by default ``opd_axi_req_t`` and ``opd_axi_rsp_t`` of
+``opd_pkg``). The channel signals follow AXI4 with the widths below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Data width
+     - 256 bits (32 bytes)
+   * - Address width
+     - 36 bits, channel-local byte address
+   * - ID width
+     - 8 bits on AW, AR, B and R
+   * - RUSER
+     - 1 bit, poison
+   * - AxQOS
+     - 4 bits, used for the urgent class (section 6)
+   * - AxCACHE, AxPROT, AxREGION
+     - accepted and ignored
+
+Every burst type is supported: INCR and FIXED with 1 to 256 beats, WRAP with
+2, 4, 8 or 16 beats. Narrow transfers (AxSIZE below 5) and unaligned start
+addresses are supported. A burst must not cross a 4 KB boundary. W beats may
+arrive before their AW, and a port buffers up to eight such beats.
+
+Exclusive accesses (AxLOCK set) are treated as normal accesses and answered
+with OKAY, never EXOKAY. An exclusive sequence therefore always fails in the
+master's view, and the exclusive write is performed.
+
+Reads of one port return in AR order, across all IDs, and the beats of a burst
+are contiguous. B responses of one port return in AW order. Read data of a
+narrow beat is returned as the aligned 32-byte half of the line that holds the
+beat address.
+
+2.3 APB4 register port
+----------------------
+
+The register port is an APB4 completer with the struct types ``apb_req_t``
+and ``apb_rsp_t`` (``opd_apb_req_t``, ``opd_apb_rsp_t``). It has a 12-bit
+address, 32-bit data and byte strobes. Every access completes in its first
+access phase (``pready`` is high with ``penable``), so a transfer takes two
+cycles. Section 7 lists the registers.
+
+2.4 DFI
+-------
+
+The DFI runs at a 1:4 frequency ratio. Every command signal has four phases
+(index 0 to 3), and phase p of controller cycle c is DRAM clock ``4c + p``.
+The table below lists the DFI signals of ``opd_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``dfi_address_o``
+     - out
+     - 4 x 18
+     - A17 to A0. Bits 16, 15 and 14 are the RAS_n, CAS_n and WE_n pins
+       when ``dfi_act_n_o`` is high, and row bits A16 to A14 with ACT
+   * - ``dfi_bg_o``
+     - out
+     - 4 x 2
+     - Bank group
+   * - ``dfi_ba_o``
+     - out
+     - 4 x 2
+     - Bank address
+   * - ``dfi_act_n_o``
+     - out
+     - 4
+     - ACT_n
+   * - ``dfi_cs_n_o``
+     - out
+     - 4 x 2
+     - CS_n per rank. A phase with both ranks high is a deselect
+   * - ``dfi_cke_o``
+     - out
+     - 4 x 2
+     - CKE per rank
+   * - ``dfi_odt_o``
+     - out
+     - 4 x 2
+     - ODT per rank
+   * - ``dfi_reset_n_o``
+     - out
+     - 4
+     - DRAM RESET_n
+   * - ``dfi_parity_in_o``
+     - out
+     - 4
+     - Even CA parity of the phase (section 5.3)
+   * - ``dfi_alert_n_i``
+     - in
+     - 4
+     - ALERT_n per phase, shared by both ranks
+   * - ``dfi_wrdata_en_o``
+     - out
+     - 4
+     - Write data enable, all four phases in the cycle of a burst
+   * - ``dfi_wrdata_o``
+     - out
+     - 4 x 144
+     - Write data, two beats per phase
+   * - ``dfi_wrdata_dbi_n_o``
+     - out
+     - 4 x 18
+     - Write DBI_n, two beats of nine lanes per phase
+   * - ``dfi_rddata_en_o``
+     - out
+     - 4
+     - Read data enable, all four phases in one cycle per burst
+   * - ``dfi_rddata_valid_i``
+     - in
+     - 4
+     - Read data valid, all four phases in one cycle per burst
+   * - ``dfi_rddata_i``
+     - in
+     - 4 x 144
+     - Read data
+   * - ``dfi_rddata_dbi_n_i``
+     - in
+     - 4 x 18
+     - Read DBI_n
+   * - ``dfi_init_start_o``
+     - out
+     - 1
+     - DFI initialization request
+   * - ``dfi_init_complete_i``
+     - in
+     - 1
+     - PHY initialization done
+   * - ``dfi_ctrlupd_req_o``
+     - out
+     - 1
+     - Controller update request
+   * - ``dfi_ctrlupd_ack_i``
+     - in
+     - 1
+     - Controller update acknowledge
+   * - ``dfi_phyupd_req_i``
+     - in
+     - 1
+     - PHY update request
+   * - ``dfi_phyupd_type_i``
+     - in
+     - 2
+     - PHY update type
+   * - ``dfi_phyupd_ack_o``
+     - out
+     - 1
+     - PHY update acknowledge
+   * - ``dfi_lp_ctrl_req_o``
+     - out
+     - 1
+     - Low-power request
+   * - ``dfi_lp_ctrl_wakeup_o``
+     - out
+     - 4
+     - Low-power wake-up time
+   * - ``dfi_lp_ctrl_ack_i``
+     - in
+     - 1
+     - Low-power acknowledge
+
+Write data follows its enable in the same cycle (tphy_wrdata is zero). The
+write enable of a WR command issued in cycle c at phase ``wr_phase`` is
+asserted at DRAM clock ``4c + wr_phase + phy_wrlat``. The read enable of a RD
+command issued in cycle c at ``rd_phase`` is asserted at ``4c + rd_phase +
+rddata_en``, and the PHY returns the burst ``phy_rdlat`` controller cycles
+after the cycle of the read enable, with ``dfi_rddata_valid_i`` high on all
+four phases. Both sums must be multiples of four (section 5.2), so every
+burst fills one DFI cycle.
+
+3. Data layout
+==============
+
+A 64-byte line is one BL8 burst. Beat b (0 to 7) carries line bytes 8b to
+8b+7 on byte lanes 0 to 7 and its check byte on lane 8. On the DFI, phase p
+carries beats 2p (bits 71:0 of the phase word) and 2p+1 (bits 143:72), and the
+DBI_n bit of lane l of beat k of the phase is bit ``9k + l``.
+
+AXI byte address A maps to line ``A[35:6]`` and byte ``A[5:0]`` of that line.
+The AXI beat at 32-byte offset ``A[5]`` holds line bytes ``32 A[5]`` to
+``32 A[5] + 31``, which are code words ``4 A[5]`` to ``4 A[5] + 3``.
+
+The ECC code, the poison check code and the DBI rule are specified in the
+included section below.
+
+.. include:: interface_data.rst
+
+4. Address map
+==============
+
+The line address ``a = A[35:6]`` is mapped to the DRAM address as listed
+below. ``two_ranks`` and ``row_sel`` come from the ``MAP`` register, and the
+row width is ``15 + row_sel`` bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits of a
+   * - Bank group
+     - ``a[1:0]``
+   * - Column (line)
+     - ``a[8:2]``, so the DRAM column is ``{a[8:2], 3'b000}``
+   * - Bank
+     - ``a[10:9]``
+   * - Rank
+     - ``a[11]`` when ``two_ranks`` is set, else rank 0
+   * - Row
+     - the ``15 + row_sel`` bits above the rank bit
+
+When ``bank_hash`` is set, the bank is XORed with row bits 1:0 and the bank
+group with row bits 3:2. The capacity is ``2^(11 + two_ranks + 15 + row_sel)``
+lines. A burst whose start address lies at or above the capacity is answered
+with DECERR on every beat and never reaches the memory.
+
+5. DRAM commands
+================
+
+5.1 Command encoding
+--------------------
+
+Commands use the DDR4 truth table. A deselected phase has both CS_n bits high.
+The encodings below are driven with CS_n low for the target rank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - ACT_n
+     - A16 (RAS_n)
+     - A15 (CAS_n)
+     - A14 (WE_n)
+     - Other
+   * - ACT
+     - 0
+     - row
+     - row
+     - row
+     - A17:0 row, BG, BA
+   * - RD, RDA
+     - 1
+     - 1
+     - 0
+     - 1
+     - A9:0 column, A10 auto-precharge, A12 high (BL8), BG, BA
+   * - WR, WRA
+     - 1
+     - 1
+     - 0
+     - 0
+     - as RD
+   * - PRE, PREA
+     - 1
+     - 0
+     - 1
+     - 0
+     - A10 low with BG and BA, A10 high for all banks
+   * - REF
+     - 1
+     - 0
+     - 0
+     - 1
+     - CKE high
+   * - SRE
+     - 1
+     - 0
+     - 0
+     - 1
+     - CKE low in the same phase
+   * - MRS
+     - 1
+     - 0
+     - 0
+     - 0
+     - BG1, BG0, BA1, BA0 select MR0 to MR6, A13:0 opcode
+   * - ZQCS, ZQCL
+     - 1
+     - 1
+     - 1
+     - 0
+     - A10 low for ZQCS, high for ZQCL
+
+Power-down entry and exit and self-refresh exit are driven by CKE with a
+deselect. CKE changes are placed at the PRE and maintenance phase.
+
+5.2 Command phases
+------------------
+
+Each command class has a fixed DFI phase set in the ``PHASE`` register:
+``rd_phase`` for RD and RDA, ``wr_phase`` for WR and WRA, ``act_phase`` for
+ACT and ``pre_phase`` for PRE and every maintenance command. The CAS phases
+must satisfy the equations below, so every burst starts on phase 0.
+
+.. code-block:: text
+
+   rd_phase = (4 - rddata_en mod 4) mod 4
+   wr_phase = (4 - phy_wrlat mod 4) mod 4
+
+``act_phase`` and ``pre_phase`` must differ from each other and from both CAS
+phases, which requires the two CAS phases to be equal or the ACT and PRE
+phases to take the remaining two. Software must program values that satisfy
+this, and the controller does not check them.
+
+5.3 CA parity
+-------------
+
+When parity is enabled (``FEAT.parity``), ``dfi_parity_in_o`` of every phase
+with a command is the even parity over ACT_n, A17 to A0 (which include RAS_n,
+CAS_n and WE_n), BG1:0 and BA1:0, so the XOR of those 24 bits and the parity
+bit is zero. The parity bit of a deselected phase is zero. The DRAM is
+expected to be in CA parity mode with the parity latency of ``LAT.pl``.
+
+6. Transactions and ordering
+============================
+
+6.1 Reads and writes
+--------------------
+
+A burst is split into 64-byte lines. A write burst is acknowledged with one B
+response once every line of it has been accepted into the write queue. A read
+burst returns its beats once every line is read.
+
+The urgent class contains every request of the port selected by
+``QOS.urgent_port`` (when ``QOS.urgent_port_en`` is set) and every request
+whose AxQOS exceeds ``QOS.qos_thresh`` (when ``QOS.qos_en`` is set). Urgent
+requests bypass write batching, preempt a write drain after the commands
+already on the DFI, and have an aging bound that no other class can defer.
+
+6.2 Ordering and outcomes
+-------------------------
+
+The table below gives the outcome wherever two requests meet on one line. "Before" and
+"after" refer to the order in which the lines entered the queues. A line of a
+burst enters its queue no earlier than the burst's address handshake and no
+later than its response for writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read after a write to the same line
+     - The read returns that write's data, or the data of a later write
+       that entered before the read
+   * - Read before a write to the same line
+     - The read returns the data from before the write
+   * - Two writes to the same line
+     - They take effect in the order they entered the write queue. Bytes not
+       strobed by the later write keep the earlier write's value
+   * - Read and write on the same line whose handshakes overlap
+     - Either order. The read returns the whole line as it was before or
+       after the write, never a mix of the two
+   * - Read whose AR handshake follows the B response of a write to the
+       same line
+     - Always returns that write's data or newer
+   * - Two reads with the same port and ID
+     - Return in AR order. Each returns data no older than the one before
+   * - Reads and writes on different lines
+     - Order free, except for the per-port response order of section 2.2
+
+Every read returns exactly the newest write that entered the write queue
+before the read entered the read queue. A read that finds a queued write to
+its line is answered from the write queue and does not read the DRAM.
+
+6.3 Partial writes
+------------------
+
+A line written with fewer than 64 byte strobes set is a partial write. The
+devices have no data mask, so the controller reads the old line, corrects it,
+merges the strobed bytes and writes the whole line back with a new check code.
+A line whose old data holds an uncorrectable code word is written back with
+the poison check code in every code word, so every later read of the line
+returns SLVERR with poison.
+
+6.4 Completion bounds
+---------------------
+
+Every accepted request completes within the bound of its class. A line starts
+aging when it enters its queue, and it is served ahead of every younger
+non-urgent request once its age passes the threshold of its class in the
+``AGE`` registers. The bound of a read burst of n lines, from its AR handshake
+to its last R beat, is given below. A refresh of the rank in the interval adds
+``tRFC`` in controller cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Bound in controller cycles
+   * - Urgent read (one line)
+     - 128 with DDR4-3200 timings and the reset values of ``AGE``
+   * - Normal read
+     - ``AGE.read + 1024 + 2 n``
+   * - Write (last W beat to B)
+     - ``AGE.write + 1024 + 2 n``
+
+6.5 Latency
+-----------
+
+With the queues empty and the bank open at the row, a read command is on the
+DFI at most 4 cycles after the AR handshake, counting the handshake cycle as
+0. The first R beat is valid at most 3 cycles after the cycle that carries the
+last DFI data beat, with ECC checked. A read to a closed bank adds the ACT to
+CAS distance, ``ceil((tRCD - AL + act_phase - rd_phase) / 4)`` cycles.
+
+7. Registers
+============
+
+7.1 Access rules
+----------------
+
+Registers are 32 bits wide at word-aligned offsets. Reset values are for
+DDR4-3200 with 8 Gb x8 devices in one rank. An access to an unmapped offset
+or to an offset that is not word aligned completes with ``pslverr`` and reads
+zero. Fields marked L are locked from the write of ``CTRL.init_start`` on. A
+write to a locked register is ignored and completes with ``pslverr``. Reserved
+bits read zero. W1C bits are cleared by writing one, W1S bits start an action
+and read zero.
+
+7.2 Register map
+----------------
+
+The registers are listed in the table below with their fields. Timing fields
+hold DRAM clock cycles (nCK).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields (bits, reset value)
+     - Lock
+   * - 0x000
+     - ``ID``
+     - ``id`` 31:0 = 0x4F50_0100 (read only)
+     - 
+   * - 0x004
+     - ``CTRL``
+     - ``init_start`` 0 (W1S)
+     - 
+   * - 0x008
+     - ``STATUS``
+     - ``init_busy`` 0, ``init_done`` 1, ``locked`` 2, ``fatal`` 3,
+       ``mrs_busy`` 4, ``quiesced`` 5, ``rank_sleep`` 9:8 (read only)
+     - 
+   * - 0x010
+     - ``TIM0``
+     - ``rcd`` 7:0 = 22, ``rp`` 15:8 = 22, ``ras`` 23:16 = 52,
+       ``rc`` 31:24 = 74
+     - L
+   * - 0x014
+     - ``TIM1``
+     - ``rtp`` 7:0 = 12, ``wr`` 15:8 = 24, ``rrd_s`` 23:16 = 4,
+       ``rrd_l`` 31:24 = 8
+     - L
+   * - 0x018
+     - ``TIM2``
+     - ``faw`` 7:0 = 34, ``ccd_s`` 15:8 = 4, ``ccd_l`` 23:16 = 8,
+       ``wtr_s`` 31:24 = 4
+     - L
+   * - 0x01C
+     - ``TIM3``
+     - ``wtr_l`` 7:0 = 12, ``mrd`` 15:8 = 8, ``mod`` 23:16 = 24,
+       ``cke`` 31:24 = 8
+     - L
+   * - 0x020
+     - ``TIM4``
+     - ``xp`` 7:0 = 10, ``zqcs`` 15:8 = 128, ``cksre`` 23:16 = 16,
+       ``cksrx`` 31:24 = 16
+     - L
+   * - 0x024
+     - ``TIM5``
+     - ``ckesr`` 7:0 = 9, ``refi`` 31:16 = 12480
+     - L
+   * - 0x028
+     - ``TIM6``
+     - ``rfc1`` 10:0 = 560, ``rfc2`` 26:16 = 416
+     - L
+   * - 0x02C
+     - ``TIM7``
+     - ``rfc4`` 10:0 = 256, ``xs`` 26:16 = 576
+     - L
+   * - 0x030
+     - ``TIM8``
+     - ``xsdll`` 10:0 = 1024, ``zqinit`` 26:16 = 1024
+     - L
+   * - 0x034
+     - ``TIM9``
+     - ``zqoper`` 10:0 = 512, ``xpr`` 26:16 = 576
+     - L
+   * - 0x038
+     - ``LAT``
+     - ``cl`` 5:0 = 22, ``cwl`` 13:8 = 16, ``al`` 21:16 = 0,
+       ``pl`` 27:24 = 6, ``rd_dbi_add`` 31:28 = 0
+     - L
+   * - 0x03C
+     - ``TURN``
+     - ``rtw`` 7:0 = 14, ``rtr_rank`` 15:8 = 6, ``wtw_rank`` 23:16 = 6,
+       ``wtr_rank`` 31:24 = 4
+     - L
+   * - 0x040
+     - ``PHY``
+     - ``phy_wrlat`` 5:0 = 17, ``rddata_en`` 13:8 = 23,
+       ``phy_rdlat`` 19:16 = 2
+     - L
+   * - 0x044
+     - ``PHASE``
+     - ``rd_phase`` 1:0 = 1, ``wr_phase`` 3:2 = 3, ``act_phase`` 5:4 = 0,
+       ``pre_phase`` 7:6 = 2
+     - L
+   * - 0x048
+     - ``MAP``
+     - ``two_ranks`` 0 = 0, ``row_sel`` 2:1 = 1, ``bank_hash`` 4 = 0
+     - L
+   * - 0x04C
+     - ``PAGE``
+     - ``policy0`` 1:0 = 1, ``policy1`` 3:2 = 1, ``timer`` 31:16 = 64.
+       Policy 0 open, 1 closed, 2 timer
+     - 
+   * - 0x050
+     - ``SCHED``
+     - ``wr_hi_wm`` 6:0 = 48, ``wr_lo_wm`` 14:8 = 16, ``drain_min`` 22:16 =
+       8, ``drain_max`` 30:24 = 64
+     - 
+   * - 0x054
+     - ``SCHED2``
+     - ``rank_run`` 7:0 = 16
+     - 
+   * - 0x058
+     - ``QOS``
+     - ``urgent_port`` 1:0 = 0, ``urgent_port_en`` 2 = 0, ``qos_thresh`` 7:4
+       = 11, ``qos_en`` 8 = 0
+     - 
+   * - 0x05C
+     - ``AGE0``
+     - ``urgent`` 15:0 = 32, ``read`` 31:16 = 1024
+     - 
+   * - 0x060
+     - ``AGE1``
+     - ``write`` 15:0 = 2048, ``scrub`` 31:16 = 4096
+     - 
+   * - 0x064 + 4p
+     - ``REGUL0`` to ``REGUL3``
+     - ``rate`` 7:0 = 0, ``burst`` 15:8 = 0, ``enable`` 16 = 0
+     - 
+   * - 0x074
+     - ``REF``
+     - ``enable`` 0 = 1, ``mode`` 2:1 = 0, ``pull_in`` 3 = 1. Mode 0 1x,
+       1 2x, 2 4x
+     - L
+   * - 0x078
+     - ``ZQ``
+     - ``interval`` 23:0 = 0x04_0000, ``enable`` 31 = 1
+     - 
+   * - 0x07C
+     - ``PWR``
+     - ``pd_idle`` 15:0 = 256, ``sr_idle`` 31:16 = 0xFFFF
+     - 
+   * - 0x080
+     - ``PWR2``
+     - ``pd_en`` 0 = 0, ``sr_en`` 1 = 0
+     - 
+   * - 0x084
+     - ``CTRLUPD``
+     - ``interval`` 23:0 = 0x01_0000, ``enable`` 31 = 0
+     - 
+   * - 0x088
+     - ``SCRUB``
+     - ``interval`` 23:0 = 0x00_4000, ``enable`` 31 = 0
+     - 
+   * - 0x08C
+     - ``SCRUB_START``
+     - ``line`` 29:0 = 0
+     - 
+   * - 0x090
+     - ``SCRUB_END``
+     - ``line`` 29:0 = 0x3FFF_FFFF
+     - 
+   * - 0x094
+     - ``FEAT``
+     - ``wr_dbi`` 0 = 0, ``rd_dbi`` 1 = 0, ``parity`` 2 = 1
+     - L
+   * - 0x098
+     - ``ALERT``
+     - ``window`` 7:0 = 16, ``retry`` 11:8 = 3
+     - L
+   * - 0x09C
+     - ``ODT``
+     - ``wr0`` 1:0 = 1, ``wr1`` 3:2 = 2, ``rd0`` 5:4 = 0, ``rd1`` 7:6 = 0.
+       Bit r of ``wrN`` asserts ODT of rank r for a write to rank N
+     - 
+   * - 0x0A0 + 4k
+     - ``MR0`` to ``MR6``
+     - ``value`` 17:0, the opcode written to MRk at initialization
+     - L
+   * - 0x0C0
+     - ``MRS_CMD``
+     - ``value`` 17:0, ``mr`` 22:20, ``rank`` 25:24 (mask), ``go`` 31 (W1S)
+     - 
+   * - 0x0D0
+     - ``ECC_CE_CNT``
+     - ``count`` 31:0 (read only, saturating)
+     - 
+   * - 0x0D4
+     - ``ECC_UE_CNT``
+     - ``count`` 31:0 (read only, saturating)
+     - 
+   * - 0x0D8
+     - ``ECC_LOG_ADDR``
+     - ``line`` 29:0, the DRAM address of the last logged error as
+       ``{rank, row, ba, bg, col}`` packed from bit 0 up (read only)
+     - 
+   * - 0x0DC
+     - ``ECC_LOG_INFO``
+     - ``syndrome`` 7:0, ``ue`` 8, ``scrub`` 9, ``valid`` 31 (W1C)
+     - 
+   * - 0x0E0
+     - ``ALERT_CNT``
+     - ``count`` 31:0 (read only)
+     - 
+   * - 0x0E8
+     - ``INIT_WAIT``
+     - ``reset_low`` 15:0 = 5000, ``cke_wait`` 31:16 = 12500, in units of
+       16 cycles (200 us and 500 us at 400 MHz)
+     - L
+   * - 0x0F0
+     - ``INT_STATUS``
+     - ``ce`` 0, ``ue`` 1, ``alert`` 2, ``fatal`` 3, ``init_done`` 4,
+       ``mrs_done`` 5 (W1C)
+     - 
+   * - 0x0F4
+     - ``INT_ENABLE``
+     - same bits as ``INT_STATUS``, reset 0
+     - 
+   * - 0x100 + 4n
+     - ``EVT0`` to ``EVT7``
+     - ``count`` 31:0 (read only, wrapping). n: 0 RD CAS, 1 WR CAS, 2 ACT,
+       3 PRE (including auto-precharge), 4 REF, 5 forward, 6 RMW read,
+       7 urgent CAS
+     - 
+
+The default ``MR0`` to ``MR6`` values are given in the register header
+(``sw/include/opd_regs.h``) and program CL, CWL, the parity latency, DBI and
+the write recovery of the reset timings.
+
+7.3 Initialization and mode registers
+-------------------------------------
+
+Software loads the configuration and then writes ``CTRL.init_start``. The
+controller raises ``dfi_init_start_o`` and waits for
+``dfi_init_complete_i``, holds RESET_n low for ``INIT_WAIT.reset_low`` and
+then CKE low for ``INIT_WAIT.cke_wait``, waits tXPR after
+CKE rises, writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0 in that order to every
+configured rank (tMRD apart, tMOD after the last), issues ZQCL and waits
+tZQinit. ``STATUS.init_done`` is then set and the AXI ports start accepting
+transfers. The init sequence of a second rank starts only when ``MAP.two_ranks``
+is set.
+
+A run-time mode-register write is started with ``MRS_CMD.go``. The controller
+holds the selected ranks, precharges them, issues the MRS and waits tMOD
+before releasing them. ``STATUS.mrs_busy`` is high meanwhile, and
+``INT_STATUS.mrs_done`` is set at the end.
+
+8. Reset
+========
+
+``rst_ni`` resets every control register of the block. While it is low and in
+the cycle after it rises, every AXI ready and APB ``pready`` is low except as
+stated below, and no DFI command is driven (CS_n high, CKE low, RESET_n low,
+write and read enables low). Register values return to their reset values,
+every queue, buffer and counter is emptied, and in-flight transfers are
+dropped without response. The DRAM contents are not preserved across a reset
+of the controller, because the initialization sequence resets the devices.
+
+An APB access can start in the first cycle after ``rst_ni`` rises and is
+answered normally. The AXI ports keep every ready low until initialization has
+completed.
+
+9. Errors
+=========
+
+The error cases and their outcomes are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Burst start address at or above the capacity
+     - DECERR on every R beat (zero data) or on B. No memory access
+   * - Single-bit error in a code word
+     - Corrected. ``ECC_CE_CNT`` increments, the log is written when it is
+       empty, ``INT_STATUS.ce`` is set. Response OKAY
+   * - Uncorrectable error in a code word of an AXI beat
+     - That beat returns SLVERR with RUSER set. ``ECC_UE_CNT`` increments,
+       the log is written, ``INT_STATUS.ue`` is set
+   * - Uncorrectable old line under a partial write
+     - The merged line is written with the poison check code
+   * - APB access to an unmapped or unaligned offset, or a write to a locked
+       register
+     - ``pslverr``, write ignored, read data zero
+   * - ALERT_n low
+     - ``ALERT_CNT`` increments and ``INT_STATUS.alert`` is set. Command
+       replay is not built yet, so the commands around the alert may be lost
+
+10. Ideal look-ahead scheduler
+==============================
+
+The random-bandwidth target compares the controller with an ideal scheduler of
+the reference model. It takes the same sequence of line requests and the same
+timing registers. At every controller cycle it may issue any request among the
+next 128 unissued requests of the sequence (the capacity of the two queues),
+following every timing rule of section 5 and the one-line-per-cycle data bus,
+with ACT, PRE and CAS chosen greedily to issue a CAS in every cycle where one
+is possible. Data-bus occupancy is the number of cycles with a data burst
+divided by the cycles from the first to the last burst.
