@@ -1,0 +1,691 @@
+// =============================================================================
+// opd_regs.sv : APB4 register file and configuration
+// =============================================================================
+
+module opd_regs
+  import opd_pkg::*;
+#(
+  parameter type apb_req_t = opd_apb_req_t,
+  parameter type apb_rsp_t = opd_apb_rsp_t
+) (
+  input  logic                clk_i,
+  // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+  // verilator lint_off SYNCASYNCNET
+  input  logic                rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // pprot is accepted and ignored
+  // verilator lint_off UNUSEDSIGNAL
+  input  apb_req_t            apb_req_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output apb_rsp_t            apb_rsp_o,
+
+  output opd_cfg_t            cfg_o,
+
+  // Initialization
+  output logic                init_start_o,
+  input  logic                init_busy_i,
+  input  logic                init_done_i,
+
+  // Run-time mode-register write
+  output logic                mrs_valid_o,
+  output opd_mcmd_t           mrs_cmd_o,
+  input  logic                mrs_done_i,
+
+  // Events
+  input  opd_bundle_t         issue_i,
+  input  opd_ecc_evt_t        ecc_evt_i,
+  input  logic                alert_i,
+  input  logic [MaxRanks-1:0] rank_sleep_i,
+
+  output logic                irq_o
+);
+
+  typedef logic [ApbDataW-1:0] word_t;
+  typedef logic [ApbAddrW-1:0] offset_t;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  // Read-write words, in offset order from TIM0 to MR6 and then the rest
+  // verilog_format: off
+  localparam int unsigned WordTim0      = 0;
+  localparam int unsigned WordTim1      = 1;
+  localparam int unsigned WordTim2      = 2;
+  localparam int unsigned WordTim3      = 3;
+  localparam int unsigned WordTim4      = 4;
+  localparam int unsigned WordTim5      = 5;
+  localparam int unsigned WordTim6      = 6;
+  localparam int unsigned WordTim7      = 7;
+  localparam int unsigned WordTim8      = 8;
+  localparam int unsigned WordTim9      = 9;
+  localparam int unsigned WordLat       = 10;
+  localparam int unsigned WordTurn      = 11;
+  localparam int unsigned WordPhy       = 12;
+  localparam int unsigned WordPhase     = 13;
+  localparam int unsigned WordMap       = 14;
+  localparam int unsigned WordPage      = 15;
+  localparam int unsigned WordSched     = 16;
+  localparam int unsigned WordSched2    = 17;
+  localparam int unsigned WordQos       = 18;
+  localparam int unsigned WordAge0      = 19;
+  localparam int unsigned WordAge1      = 20;
+  localparam int unsigned WordRegul0    = 21;
+  localparam int unsigned WordRef       = 25;
+  localparam int unsigned WordZq        = 26;
+  localparam int unsigned WordPwr       = 27;
+  localparam int unsigned WordPwr2      = 28;
+  localparam int unsigned WordCtrlupd   = 29;
+  localparam int unsigned WordScrub     = 30;
+  localparam int unsigned WordScrubFrom = 31;
+  localparam int unsigned WordScrubTo   = 32;
+  localparam int unsigned WordFeat      = 33;
+  localparam int unsigned WordAlert     = 34;
+  localparam int unsigned WordOdt       = 35;
+  localparam int unsigned WordMr0       = 36;
+  localparam int unsigned WordInitWait  = 43;
+  localparam int unsigned WordMrsCmd    = 44;
+  localparam int unsigned WordIntEnable = 45;
+  localparam int unsigned NumWords      = 46;
+
+  localparam int unsigned NumMr         = 7;
+  localparam int unsigned NumEvt        = 8;
+
+  // Offsets of the other registers
+  localparam offset_t OffId         = 12'h000;
+  localparam offset_t OffCtrl       = 12'h004;
+  localparam offset_t OffStatus     = 12'h008;
+  localparam offset_t OffTim0       = 12'h010;
+  localparam offset_t OffMrsCmd     = 12'h0C0;
+  localparam offset_t OffCeCnt      = 12'h0D0;
+  localparam offset_t OffUeCnt      = 12'h0D4;
+  localparam offset_t OffLogAddr    = 12'h0D8;
+  localparam offset_t OffLogInfo    = 12'h0DC;
+  localparam offset_t OffAlertCnt   = 12'h0E0;
+  localparam offset_t OffInitWait   = 12'h0E8;
+  localparam offset_t OffIntStatus  = 12'h0F0;
+  localparam offset_t OffIntEnable  = 12'h0F4;
+  localparam offset_t OffEvt0       = 12'h100;
+
+  localparam word_t IdValue = 32'h4F50_0100;
+
+  // Bit positions of single-bit controls
+  localparam int unsigned InitStartBit = 0;
+  localparam int unsigned MrsGoBit     = 31;
+  localparam int unsigned LogValidBit  = 31;
+  // verilog_format: on
+
+  typedef enum logic [2:0] {
+    IntCe       = 3'd0,
+    IntUe       = 3'd1,
+    IntAlert    = 3'd2,
+    IntFatal    = 3'd3,
+    IntInitDone = 3'd4,
+    IntMrsDone  = 3'd5
+  } int_bit_e;
+
+  localparam int unsigned NumInt = 6;
+
+  function automatic offset_t word_offset(int unsigned index);
+    case (index)
+      WordInitWait:  return OffInitWait;
+      WordMrsCmd:    return OffMrsCmd;
+      WordIntEnable: return OffIntEnable;
+      default:       return OffTim0 + offset_t'(4 * index);
+    endcase
+  endfunction
+
+  function automatic word_t word_reset(int unsigned index);
+    case (index)
+      WordTim0:      return 32'h4A34_1616;
+      WordTim1:      return 32'h0804_180C;
+      WordTim2:      return 32'h0408_0422;
+      WordTim3:      return 32'h0818_080C;
+      WordTim4:      return 32'h1010_800A;
+      WordTim5:      return 32'h30C0_0009;
+      WordTim6:      return 32'h01A0_0230;
+      WordTim7:      return 32'h0240_0100;
+      WordTim8:      return 32'h0400_0400;
+      WordTim9:      return 32'h0240_0200;
+      WordLat:       return 32'h0600_1016;
+      WordTurn:      return 32'h0406_060E;
+      WordPhy:       return 32'h0002_1711;
+      WordPhase:     return 32'h0000_008D;
+      WordMap:       return 32'h0000_0002;
+      WordPage:      return 32'h0040_0005;
+      WordSched:     return 32'h4008_1030;
+      WordSched2:    return 32'h0000_0010;
+      WordQos:       return 32'h0000_00B0;
+      WordAge0:      return 32'h0400_0020;
+      WordAge1:      return 32'h1000_0800;
+      WordRef:       return 32'h0000_0009;
+      WordZq:        return 32'h8004_0000;
+      WordPwr:       return 32'hFFFF_0100;
+      WordCtrlupd:   return 32'h0001_0000;
+      WordScrub:     return 32'h0000_4000;
+      WordScrubTo:   return 32'h3FFF_FFFF;
+      WordFeat:      return 32'h0000_0004;
+      WordAlert:     return 32'h0000_0310;
+      WordOdt:       return 32'h0000_0009;
+      WordMr0 + 0:   return 32'h0000_0D50;
+      WordMr0 + 1:   return 32'h0000_0001;
+      WordMr0 + 2:   return 32'h0000_0228;
+      WordMr0 + 5:   return 32'h0000_0003;
+      WordMr0 + 6:   return 32'h0000_1019;
+      WordInitWait:  return 32'h30D4_1388;
+      default:       return '0;
+    endcase
+  endfunction
+
+  function automatic word_t word_mask(int unsigned index);
+    case (index)
+      WordTim5:      return 32'hFFFF_00FF;
+      WordTim6,
+      WordTim7,
+      WordTim8,
+      WordTim9:      return 32'h07FF_07FF;
+      WordLat:       return 32'hFF3F_3F3F;
+      WordPhy:       return 32'h000F_3F3F;
+      WordPhase:     return 32'h0000_00FF;
+      WordMap:       return 32'h0000_0017;
+      WordPage:      return 32'hFFFF_000F;
+      WordSched:     return 32'h7F7F_7F7F;
+      WordSched2:    return 32'h0000_00FF;
+      WordQos:       return 32'h0000_01F7;
+      WordRef:       return 32'h0000_000F;
+      WordZq,
+      WordCtrlupd,
+      WordScrub:     return 32'h80FF_FFFF;
+      WordPwr2:      return 32'h0000_0003;
+      WordScrubFrom,
+      WordScrubTo:   return 32'h3FFF_FFFF;
+      WordFeat:      return 32'h0000_0007;
+      WordAlert:     return 32'h0000_0FFF;
+      WordOdt:       return 32'h0000_00FF;
+      WordMrsCmd:    return 32'h0373_FFFF;
+      WordIntEnable: return 32'h0000_003F;
+      default: begin
+        if (index >= WordRegul0 && index < WordRegul0 + NumPorts) begin
+          return 32'h0001_FFFF;
+        end else if (index >= WordMr0 && index < WordMr0 + NumMr) begin
+          return 32'h0003_FFFF;
+        end
+        return 32'hFFFF_FFFF;
+      end
+    endcase
+  endfunction
+
+  function automatic logic word_locks(int unsigned index);
+    return (index <= WordMap) || (index == WordRef) || (index == WordFeat) ||
+           (index == WordAlert) || (index >= WordMr0 && index < WordMr0 + NumMr) ||
+           (index == WordInitWait);
+  endfunction
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  word_t [NumWords-1:0] word_q;
+  logic  [NumWords-1:0] word_hit;
+  logic  [NumEvt-1:0]   evt_hit;
+  logic                 special_hit;
+  logic                 locked_hit;
+
+  logic                 setup;
+  logic                 access;
+  logic                 do_write;
+  word_t                byte_mask;
+  word_t                write_bits;
+  word_t                read_data;
+  logic                 access_error;
+
+  logic                 ready_q;
+  word_t                rdata_q;
+  logic                 error_q;
+
+  logic                 locked_q;
+  logic                 init_start_q;
+  logic                 init_done_q;
+  logic                 start_write;
+
+  logic [NumInt-1:0]    int_q;
+  logic [NumInt-1:0]    int_set;
+  logic [NumInt-1:0]    int_clear;
+
+  logic                 mrs_busy_q;
+  logic [MaxRanks-1:0]  mrs_ranks_q;
+  logic [MrW-1:0]       mrs_value_q;
+  logic [2:0]           mrs_mr_q;
+  logic                 mrs_go;
+  logic                 mrs_go_error;
+  logic [MaxRanks-1:0]  mrs_go_ranks;
+  logic [RankW-1:0]     mrs_rank;
+  logic [MaxRanks-1:0]  mrs_rank_bit;
+  logic                 mrs_finish;
+  logic [MaxRanks-1:0]  configured_ranks;
+
+  word_t                ce_count;
+  word_t                ue_count;
+  word_t                log_addr;
+  word_t                log_info;
+  word_t                alert_count;
+  word_t [NumEvt-1:0]   evt_count;
+  logic                 log_clear;
+  logic                 ce_event;
+  logic                 ue_event;
+
+  // ===========================================================================
+  // APB access phases
+  // ===========================================================================
+
+  // The response is formed in the setup phase and registered, so pready,
+  // prdata and pslverr come from flops and every access has zero wait states.
+  assign setup  = apb_req_i.psel && !apb_req_i.penable;
+  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
+
+  for (genvar b = 0; b < ApbDataW / 8; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{apb_req_i.pstrb[b]}};
+  end
+
+  assign write_bits = apb_req_i.pwdata & byte_mask;
+  assign do_write   = access && apb_req_i.pwrite && !error_q;
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+
+  for (genvar i = 0; i < NumWords; i++) begin : g_word_hit
+    assign word_hit[i] = (apb_req_i.paddr == word_offset(i));
+  end
+
+  for (genvar n = 0; n < NumEvt; n++) begin : g_evt_hit
+    assign evt_hit[n] = (apb_req_i.paddr == OffEvt0 + offset_t'(4 * n));
+  end
+
+  always_comb begin
+    special_hit = 1'b0;
+    case (apb_req_i.paddr)
+      OffId,
+      OffCtrl,
+      OffStatus,
+      OffCeCnt,
+      OffUeCnt,
+      OffLogAddr,
+      OffLogInfo,
+      OffAlertCnt,
+      OffIntStatus: special_hit = 1'b1;
+      default:      special_hit = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    locked_hit = 1'b0;
+    for (int i = 0; i < NumWords; i++) begin
+      if (word_locks(i) && word_hit[i]) begin
+        locked_hit = 1'b1;
+      end
+    end
+  end
+
+  // Go bit of a write to MRS_CMD
+  assign mrs_go = word_hit[WordMrsCmd] && apb_req_i.pwrite && apb_req_i.pstrb[MrsGoBit/8] &&
+                  apb_req_i.pwdata[MrsGoBit];
+  assign mrs_go_error = mrs_go && (mrs_busy_q || !init_done_i);
+
+  assign access_error = !(|word_hit || |evt_hit || special_hit) ||
+                        (apb_req_i.pwrite && locked_hit && locked_q) || mrs_go_error;
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  always_comb begin
+    read_data = '0;
+
+    for (int i = 0; i < NumWords; i++) begin
+      if (word_hit[i]) begin
+        read_data = word_q[i];
+      end
+    end
+
+    for (int n = 0; n < NumEvt; n++) begin
+      if (evt_hit[n]) begin
+        read_data = evt_count[n];
+      end
+    end
+
+    case (apb_req_i.paddr)
+      OffId:        read_data = IdValue;
+      OffStatus: begin
+        read_data         = '0;
+        read_data[0]      = init_busy_i;
+        read_data[1]      = init_done_i;
+        read_data[2]      = locked_q;
+        read_data[4]      = mrs_busy_q;
+        read_data[9:8]    = rank_sleep_i;
+      end
+      OffCeCnt:     read_data = ce_count;
+      OffUeCnt:     read_data = ue_count;
+      OffLogAddr:   read_data = log_addr;
+      OffLogInfo:   read_data = log_info;
+      OffAlertCnt:  read_data = alert_count;
+      OffIntStatus: read_data = word_t'(int_q);
+      default:      ;
+    endcase
+
+    // MRS_CMD.go reads zero
+    if (word_hit[WordMrsCmd]) begin
+      read_data[MrsGoBit] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else begin
+      ready_q <= setup;
+      rdata_q <= (setup && !apb_req_i.pwrite && !access_error) ? read_data : '0;
+      error_q <= setup && access_error;
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = ready_q;
+    apb_rsp_o.prdata  = rdata_q;
+    apb_rsp_o.pslverr = error_q;
+  end
+
+  // ===========================================================================
+  // Read-write words
+  // ===========================================================================
+
+  for (genvar i = 0; i < NumWords; i++) begin : g_word
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        word_q[i] <= word_reset(i);
+      end else if (do_write && word_hit[i]) begin
+        word_q[i] <= (word_q[i] & ~(byte_mask & word_mask(i))) | (write_bits & word_mask(i));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Initialization start and lock
+  // ===========================================================================
+
+  assign start_write = do_write && (apb_req_i.paddr == OffCtrl) && write_bits[InitStartBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q     <= 1'b0;
+      init_start_q <= 1'b0;
+      init_done_q  <= 1'b0;
+    end else begin
+      init_start_q <= start_write && !locked_q;
+      init_done_q  <= init_done_i;
+      if (start_write) begin
+        locked_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_start_o = init_start_q;
+
+  // ===========================================================================
+  // Run-time MRS
+  // ===========================================================================
+
+  assign configured_ranks = {cfg_o.map.two_ranks, 1'b1};
+  assign mrs_go_ranks     = write_bits[24+:MaxRanks] & configured_ranks;
+
+  // Lowest selected rank first
+  assign mrs_rank         = mrs_ranks_q[0] ? RankW'(0) : RankW'(1);
+  assign mrs_rank_bit     = MaxRanks'(1) << mrs_rank;
+  assign mrs_finish       = mrs_busy_q && mrs_done_i && ((mrs_ranks_q & ~mrs_rank_bit) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrs_busy_q  <= 1'b0;
+      mrs_ranks_q <= '0;
+      mrs_value_q <= '0;
+      mrs_mr_q    <= '0;
+    end else if (do_write && mrs_go) begin
+      mrs_busy_q  <= |mrs_go_ranks;
+      mrs_ranks_q <= mrs_go_ranks;
+      mrs_value_q <= write_bits[MrW-1:0];
+      mrs_mr_q    <= write_bits[20+:3];
+    end else if (mrs_busy_q && mrs_done_i) begin
+      mrs_ranks_q <= mrs_ranks_q & ~mrs_rank_bit;
+      if (mrs_finish) begin
+        mrs_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mrs_valid_o = mrs_busy_q;
+
+  always_comb begin
+    mrs_cmd_o      = '0;
+    mrs_cmd_o.cmd  = McMrs;
+    mrs_cmd_o.rank = mrs_rank;
+    mrs_cmd_o.bg   = BgW'(mrs_mr_q[2]);
+    mrs_cmd_o.ba   = mrs_mr_q[1:0];
+    mrs_cmd_o.addr = mrs_value_q;
+  end
+
+  // ===========================================================================
+  // Error log and counters
+  // ===========================================================================
+
+  assign log_clear = do_write && (apb_req_i.paddr == OffLogInfo) && write_bits[LogValidBit];
+
+  opd_evt_counters u_evt_counters (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .urgent_port_i    (cfg_o.qos.urgent_port),
+    .urgent_port_en_i (cfg_o.qos.urgent_port_en),
+    .issue_i       (issue_i),
+    .ecc_evt_i     (ecc_evt_i),
+    .alert_i       (alert_i),
+    .log_clear_i   (log_clear),
+    .ce_event_o    (ce_event),
+    .ue_event_o    (ue_event),
+    .ce_count_o    (ce_count),
+    .ue_count_o    (ue_count),
+    .log_addr_o    (log_addr),
+    .log_info_o    (log_info),
+    .alert_count_o (alert_count),
+    .evt_count_o   (evt_count)
+  );
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+
+  always_comb begin
+    int_set              = '0;
+    int_set[IntCe]       = ce_event;
+    int_set[IntUe]       = ue_event;
+    int_set[IntAlert]    = alert_i;
+    int_set[IntInitDone] = init_done_i && !init_done_q;
+    int_set[IntMrsDone]  = mrs_finish || (do_write && mrs_go && !(|mrs_go_ranks));
+    // No fatal condition exists until alert recovery is built
+    int_set[IntFatal]    = 1'b0;
+  end
+
+  assign int_clear = (do_write && apb_req_i.paddr == OffIntStatus) ? write_bits[NumInt-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_q <= '0;
+    end else begin
+      int_q <= (int_q & ~int_clear) | int_set;
+    end
+  end
+
+  // Both terms are flops, so the level follows INT_STATUS without a cycle of lag
+  assign irq_o = |(int_q & word_q[WordIntEnable][NumInt-1:0]);
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  always_comb begin
+    cfg_o                       = '0;
+
+    // Timing
+    cfg_o.tim.rcd               = word_q[WordTim0][7:0];
+    cfg_o.tim.rp                = word_q[WordTim0][15:8];
+    cfg_o.tim.ras               = word_q[WordTim0][23:16];
+    cfg_o.tim.rc                = word_q[WordTim0][31:24];
+    cfg_o.tim.rtp               = word_q[WordTim1][7:0];
+    cfg_o.tim.wr                = word_q[WordTim1][15:8];
+    cfg_o.tim.rrd_s             = word_q[WordTim1][23:16];
+    cfg_o.tim.rrd_l             = word_q[WordTim1][31:24];
+    cfg_o.tim.faw               = word_q[WordTim2][7:0];
+    cfg_o.tim.ccd_s             = word_q[WordTim2][15:8];
+    cfg_o.tim.ccd_l             = word_q[WordTim2][23:16];
+    cfg_o.tim.wtr_s             = word_q[WordTim2][31:24];
+    cfg_o.tim.wtr_l             = word_q[WordTim3][7:0];
+    cfg_o.tim.mrd               = word_q[WordTim3][15:8];
+    cfg_o.tim.mod               = word_q[WordTim3][23:16];
+    cfg_o.tim.cke               = word_q[WordTim3][31:24];
+    cfg_o.tim.xp                = word_q[WordTim4][7:0];
+    cfg_o.tim.zqcs              = word_q[WordTim4][15:8];
+    cfg_o.tim.cksre             = word_q[WordTim4][23:16];
+    cfg_o.tim.cksrx             = word_q[WordTim4][31:24];
+    cfg_o.tim.ckesr             = word_q[WordTim5][7:0];
+    cfg_o.tim.refi              = word_q[WordTim5][31:16];
+    cfg_o.tim.rfc1              = word_q[WordTim6][10:0];
+    cfg_o.tim.rfc2              = word_q[WordTim6][26:16];
+    cfg_o.tim.rfc4              = word_q[WordTim7][10:0];
+    cfg_o.tim.xs                = word_q[WordTim7][26:16];
+    cfg_o.tim.xsdll             = word_q[WordTim8][10:0];
+    cfg_o.tim.zqinit            = word_q[WordTim8][26:16];
+    cfg_o.tim.zqoper            = word_q[WordTim9][10:0];
+    cfg_o.tim.xpr               = word_q[WordTim9][26:16];
+
+    // Latencies and turnarounds
+    cfg_o.lat.cl                = word_q[WordLat][5:0];
+    cfg_o.lat.cwl               = word_q[WordLat][13:8];
+    cfg_o.lat.al                = word_q[WordLat][21:16];
+    cfg_o.lat.pl                = word_q[WordLat][27:24];
+    cfg_o.lat.rd_dbi_add        = word_q[WordLat][31:28];
+    cfg_o.lat.rtw               = word_q[WordTurn][7:0];
+    cfg_o.lat.rtr_rank          = word_q[WordTurn][15:8];
+    cfg_o.lat.wtw_rank          = word_q[WordTurn][23:16];
+    cfg_o.lat.wtr_rank          = word_q[WordTurn][31:24];
+
+    // PHY
+    cfg_o.phy.phy_wrlat         = word_q[WordPhy][5:0];
+    cfg_o.phy.rddata_en         = word_q[WordPhy][13:8];
+    cfg_o.phy.phy_rdlat         = word_q[WordPhy][19:16];
+    cfg_o.phy.rd_phase          = word_q[WordPhase][1:0];
+    cfg_o.phy.wr_phase          = word_q[WordPhase][3:2];
+    cfg_o.phy.act_phase         = word_q[WordPhase][5:4];
+    cfg_o.phy.pre_phase         = word_q[WordPhase][7:6];
+
+    // Geometry and pages
+    cfg_o.map.two_ranks         = word_q[WordMap][0];
+    cfg_o.map.row_sel           = word_q[WordMap][2:1];
+    cfg_o.map.bank_hash         = word_q[WordMap][4];
+    cfg_o.page.policy[0]        = opd_page_e'(word_q[WordPage][1:0]);
+    cfg_o.page.policy[1]        = opd_page_e'(word_q[WordPage][3:2]);
+    cfg_o.page.timer            = word_q[WordPage][31:16];
+
+    // Scheduling
+    cfg_o.sched.wr_hi_wm        = word_q[WordSched][6:0];
+    cfg_o.sched.wr_lo_wm        = word_q[WordSched][14:8];
+    cfg_o.sched.drain_min       = word_q[WordSched][22:16];
+    cfg_o.sched.drain_max       = word_q[WordSched][30:24];
+    cfg_o.sched.rank_run        = word_q[WordSched2][7:0];
+    cfg_o.qos.urgent_port       = word_q[WordQos][1:0];
+    cfg_o.qos.urgent_port_en    = word_q[WordQos][2];
+    cfg_o.qos.qos_thresh        = word_q[WordQos][7:4];
+    cfg_o.qos.qos_en            = word_q[WordQos][8];
+    cfg_o.age.urgent            = word_q[WordAge0][15:0];
+    cfg_o.age.read              = word_q[WordAge0][31:16];
+    cfg_o.age.write             = word_q[WordAge1][15:0];
+    cfg_o.age.scrub             = word_q[WordAge1][31:16];
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg_o.regul[p].rate       = word_q[WordRegul0+p][7:0];
+      cfg_o.regul[p].burst      = word_q[WordRegul0+p][15:8];
+      cfg_o.regul[p].enable     = word_q[WordRegul0+p][16];
+    end
+
+    // Maintenance and power
+    cfg_o.refresh.enable        = word_q[WordRef][0];
+    cfg_o.refresh.mode          = opd_ref_mode_e'(word_q[WordRef][2:1]);
+    cfg_o.refresh.pull_in       = word_q[WordRef][3];
+    cfg_o.pwr.zq_interval       = word_q[WordZq][23:0];
+    cfg_o.pwr.zq_en             = word_q[WordZq][31];
+    cfg_o.pwr.pd_idle           = word_q[WordPwr][15:0];
+    cfg_o.pwr.sr_idle           = word_q[WordPwr][31:16];
+    cfg_o.pwr.pd_en             = word_q[WordPwr2][0];
+    cfg_o.pwr.sr_en             = word_q[WordPwr2][1];
+    cfg_o.pwr.ctrlupd_interval  = word_q[WordCtrlupd][23:0];
+    cfg_o.pwr.ctrlupd_en        = word_q[WordCtrlupd][31];
+    cfg_o.scrub.interval        = word_q[WordScrub][23:0];
+    cfg_o.scrub.enable          = word_q[WordScrub][31];
+    cfg_o.scrub.start           = word_q[WordScrubFrom][LineAddrW-1:0];
+    cfg_o.scrub.stop            = word_q[WordScrubTo][LineAddrW-1:0];
+
+    // Features and ODT
+    cfg_o.feat.wr_dbi           = word_q[WordFeat][0];
+    cfg_o.feat.rd_dbi           = word_q[WordFeat][1];
+    cfg_o.feat.parity           = word_q[WordFeat][2];
+    cfg_o.feat.alert_window     = word_q[WordAlert][7:0];
+    cfg_o.feat.alert_retry      = word_q[WordAlert][11:8];
+    for (int r = 0; r < MaxRanks; r++) begin
+      cfg_o.odt.wr[r]           = word_q[WordOdt][2*r+:MaxRanks];
+      cfg_o.odt.rd[r]           = word_q[WordOdt][4+2*r+:MaxRanks];
+    end
+
+    // Power-up waits and mode registers
+    cfg_o.init.reset_low        = word_q[WordInitWait][15:0];
+    cfg_o.init.cke_wait         = word_q[WordInitWait][31:16];
+    for (int k = 0; k < NumMr; k++) begin
+      cfg_o.mr[k] = word_q[WordMr0+k][MrW-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_ready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
+
+  a_zero_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_req_i.psel && apb_req_i.penable |-> apb_rsp_o.pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_rsp_o.pslverr |-> apb_rsp_o.pready);
+
+  a_init_start_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_start_o |-> $rose(locked_q));
+
+  a_mrs_done_when_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mrs_done_i |-> mrs_valid_o);
+
+  a_mrs_cmd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mrs_valid_o && !mrs_done_i |=> mrs_valid_o && $stable(mrs_cmd_o));
+
+  a_mrs_rank_configured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mrs_valid_o |-> (mrs_ranks_q & ~configured_ranks) == '0);
+`endif
+// verilog_format: on
+
+endmodule
