@@ -6,10 +6,11 @@
 
 package opd_ecc_pkg;
 
-  localparam int unsigned EccDataW  = 64;
+  localparam int unsigned EccDataW = 64;
   localparam int unsigned EccCheckW = 8;
 
   // Column of data bit i
+  // verilog_format: off
   localparam logic [EccDataW-1:0][EccCheckW-1:0] HsiaoCol = {
     8'h57, 8'h4F, 8'h3E, 8'h3D, 8'h3B, 8'h37, 8'h2F, 8'h1F,  // 63..56
     8'hE0, 8'hD0, 8'hC8, 8'hC4, 8'hC2, 8'hC1, 8'hB0, 8'hA8,  // 55..48
@@ -20,6 +21,7 @@ package opd_ecc_pkg;
     8'h2C, 8'h2A, 8'h29, 8'h26, 8'h25, 8'h23, 8'h1C, 8'h1A,  // 15.. 8
     8'h19, 8'h16, 8'h15, 8'h13, 8'h0E, 8'h0D, 8'h0B, 8'h07   //  7.. 0
   };
+  // verilog_format: on
 
   localparam logic [EccCheckW-1:0] PoisonMask = 8'h03;
 

@@ -33,10 +33,11 @@ def package_text(table):
         "",
         "package opd_ecc_pkg;",
         "",
-        "  localparam int unsigned EccDataW  = 64;",
+        "  localparam int unsigned EccDataW = 64;",
         "  localparam int unsigned EccCheckW = 8;",
         "",
         "  // Column of data bit i",
+        "  // verilog_format: off",
         "  localparam logic [EccDataW-1:0][EccCheckW-1:0] HsiaoCol = {",
     ]
     for row in range(DATA_BITS // 8 - 1, -1, -1):
@@ -47,6 +48,7 @@ def package_text(table):
         lines.append("    %s%s  // %2d..%2d" % (values, " " if last else ",", row * 8 + 7, row * 8))
     lines += [
         "  };",
+        "  // verilog_format: on",
         "",
         "  localparam logic [EccCheckW-1:0] PoisonMask = 8'h03;",
         "",
