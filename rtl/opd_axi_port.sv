@@ -1,0 +1,214 @@
+// =============================================================================
+// opd_axi_port.sv : AXI4 slave port front end
+// =============================================================================
+
+module opd_axi_port
+  import opd_pkg::*;
+#(
+    parameter type         axi_req_t = opd_axi_req_t,
+    parameter type         axi_rsp_t = opd_axi_rsp_t,
+    parameter int unsigned PortIdx   = 0
+) (
+    input logic     clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic     rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Only the address map fields are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input opd_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     init_done_i,
+
+    // AXI4 slave
+    input  axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o,
+
+    // Lines toward the arbiter
+    output logic         rd_line_valid_o,
+    output opd_rd_line_t rd_line_o,
+    input  logic         rd_line_ready_i,
+    output logic         wr_line_valid_o,
+    output opd_wr_line_t wr_line_o,
+    input  logic         wr_line_ready_i,
+
+    // Returned lines
+    input opd_rret_t rret_i
+);
+
+  // ===========================================================================
+  // Ready enable
+  // ===========================================================================
+
+  // Registered, so every ready is low in reset whatever init_done_i does
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= init_done_i;
+    end
+  end
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+
+  logic                     ar_ready;
+  logic                     burst_push;
+  logic                     burst_decerr;
+  logic                     burst_full;
+  logic                     rob_full;
+  logic       [RobIdxW-1:0] rob_slot;
+  logic                     rob_alloc;
+  opd_axi_r_t               r;
+  logic                     r_valid;
+
+  opd_axi_rd_split u_rd_split (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .map_i          (cfg_i.map),
+      .enable_i       (enable_q),
+      .ar_valid_i     (axi_req_i.ar_valid),
+      .ar_i           (axi_req_i.ar),
+      .ar_ready_o     (ar_ready),
+      .burst_push_o   (burst_push),
+      .burst_decerr_o (burst_decerr),
+      .burst_full_i   (burst_full),
+      .rob_full_i     (rob_full),
+      .rob_slot_i     (rob_slot),
+      .rob_alloc_o    (rob_alloc),
+      .rd_line_valid_o(rd_line_valid_o),
+      .rd_line_o      (rd_line_o),
+      .rd_line_ready_i(rd_line_ready_i)
+  );
+
+  opd_rob #(
+      .PortIdx(PortIdx)
+  ) u_rob (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .burst_push_i  (burst_push),
+      .burst_i       (axi_req_i.ar),
+      .burst_decerr_i(burst_decerr),
+      .burst_full_o  (burst_full),
+      .alloc_i       (rob_alloc),
+      .alloc_slot_o  (rob_slot),
+      .full_o        (rob_full),
+      .rret_i        (rret_i),
+      .r_o           (r),
+      .r_valid_o     (r_valid),
+      .r_ready_i     (axi_req_i.r_ready)
+  );
+
+  // ===========================================================================
+  // Write side
+  // ===========================================================================
+
+  logic       aw_ready;
+  logic       w_ready;
+  logic       b_valid;
+  opd_axi_b_t b;
+
+  opd_axi_wr_split u_wr_split (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .map_i          (cfg_i.map),
+      .enable_i       (enable_q),
+      .aw_valid_i     (axi_req_i.aw_valid),
+      .aw_i           (axi_req_i.aw),
+      .aw_ready_o     (aw_ready),
+      .w_valid_i      (axi_req_i.w_valid),
+      .w_i            (axi_req_i.w),
+      .w_ready_o      (w_ready),
+      .b_valid_o      (b_valid),
+      .b_o            (b),
+      .b_ready_i      (axi_req_i.b_ready),
+      .wr_line_valid_o(wr_line_valid_o),
+      .wr_line_o      (wr_line_o),
+      .wr_line_ready_i(wr_line_ready_i)
+  );
+
+  // ===========================================================================
+  // Response struct
+  // ===========================================================================
+
+  always_comb begin
+    axi_rsp_o          = '0;
+    axi_rsp_o.aw_ready = aw_ready;
+    axi_rsp_o.w_ready  = w_ready;
+    axi_rsp_o.b        = b;
+    axi_rsp_o.b_valid  = b_valid;
+    axi_rsp_o.ar_ready = ar_ready;
+    axi_rsp_o.r        = r;
+    axi_rsp_o.r_valid  = r_valid;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned OutstandingW = 16;
+
+  logic                    ar_fire;
+  logic                    aw_fire;
+  logic                    r_last_fire;
+  logic                    b_fire;
+  logic [OutstandingW-1:0] rd_open_q;
+  logic [OutstandingW-1:0] wr_open_q;
+
+  assign ar_fire     = axi_req_i.ar_valid && ar_ready;
+  assign aw_fire     = axi_req_i.aw_valid && aw_ready;
+  assign r_last_fire = r_valid && axi_req_i.r_ready && r.last;
+  assign b_fire      = b_valid && axi_req_i.b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_open_q <= '0;
+      wr_open_q <= '0;
+    end else begin
+      rd_open_q <= rd_open_q + OutstandingW'(ar_fire) - OutstandingW'(r_last_fire);
+      wr_open_q <= wr_open_q + OutstandingW'(aw_fire) - OutstandingW'(b_fire);
+    end
+  end
+
+  // Responses only for accepted bursts
+  a_r_has_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid |-> rd_open_q != '0);
+
+  a_b_has_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid |-> wr_open_q != '0);
+
+  a_never_exokay_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid |-> r.resp != AxiRespExOkay);
+
+  a_never_exokay_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid |-> b.resp != AxiRespExOkay);
+
+  a_quiet_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enable_q |-> !ar_ready && !aw_ready && !w_ready);
+
+  // Master side of the handshakes
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_i.ar_valid && !ar_ready |=> axi_req_i.ar_valid && $stable(
+      axi_req_i.ar
+  ));
+
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_i.aw_valid && !aw_ready |=> axi_req_i.aw_valid && $stable(
+      axi_req_i.aw
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_i.w_valid && !w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ));
+`endif
+
+endmodule
