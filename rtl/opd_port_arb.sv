@@ -1,0 +1,298 @@
+// =============================================================================
+// opd_port_arb.sv : port line arbiter with QoS and regulators
+// =============================================================================
+
+module opd_port_arb
+  import opd_pkg::*;
+(
+    input logic     clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic     rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Only the map, QoS and regulator fields are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input opd_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Lines from the ports
+    input  logic         [NumPorts-1:0] rd_line_valid_i,
+    input  opd_rd_line_t [NumPorts-1:0] rd_line_i,
+    output logic         [NumPorts-1:0] rd_line_ready_o,
+    input  logic         [NumPorts-1:0] wr_line_valid_i,
+    input  opd_wr_line_t [NumPorts-1:0] wr_line_i,
+    output logic         [NumPorts-1:0] wr_line_ready_o,
+
+    // Scrub reads
+    input  logic                 scrub_valid_i,
+    input  logic [LineAddrW-1:0] scrub_addr_i,
+    output logic                 scrub_ready_o,
+
+    // Queue state
+    input logic [QIdxW:0] rq_free_i,
+    input logic [QIdxW:0] wq_free_i,
+    input logic           wdb_stall_i,
+
+    // Queue insertion
+    output logic                        rq_ins_valid_o,
+    output opd_rq_ins_t                 rq_ins_o,
+    output logic                        wq_ins_valid_o,
+    output opd_wq_ins_t                 wq_ins_o,
+    output logic        [    LineW-1:0] wq_ins_data_o,
+    output logic        [LineStrbW-1:0] wq_ins_strb_o
+);
+
+  localparam int unsigned TokenW = 8;
+  localparam int unsigned FracW = 8;
+  localparam int unsigned BucketW = TokenW + FracW;
+
+  // ===========================================================================
+  // Address map per offered line
+  // ===========================================================================
+
+  opd_daddr_t [NumPorts-1:0] rd_daddr;
+  opd_daddr_t [NumPorts-1:0] wr_daddr;
+  opd_daddr_t                scrub_daddr;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_map
+    opd_addr_map u_rd_map (
+        .map_i  (cfg_i.map),
+        .line_i (rd_line_i[p].addr),
+        .daddr_o(rd_daddr[p])
+    );
+
+    opd_addr_map u_wr_map (
+        .map_i  (cfg_i.map),
+        .line_i (wr_line_i[p].addr),
+        .daddr_o(wr_daddr[p])
+    );
+  end
+
+  opd_addr_map u_scrub_map (
+      .map_i  (cfg_i.map),
+      .line_i (scrub_addr_i),
+      .daddr_o(scrub_daddr)
+  );
+
+  // ===========================================================================
+  // Classes and regulator budget
+  // ===========================================================================
+
+  logic [NumPorts-1:0]              rd_urgent;
+  logic [NumPorts-1:0]              wr_urgent;
+  logic [NumPorts-1:0]              in_budget;
+  logic [NumPorts-1:0][BucketW-1:0] bucket_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rd_urgent[p] = (cfg_i.qos.urgent_port_en && (cfg_i.qos.urgent_port == PortW'(p))) ||
+                     (cfg_i.qos.qos_en && (rd_line_i[p].qos > cfg_i.qos.qos_thresh));
+      wr_urgent[p] = (cfg_i.qos.urgent_port_en && (cfg_i.qos.urgent_port == PortW'(p))) ||
+                     (cfg_i.qos.qos_en && (wr_line_i[p].qos > cfg_i.qos.qos_thresh));
+      in_budget[p] = !cfg_i.regul[p].enable || (bucket_q[p][BucketW-1:FracW] != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Read grant
+  // ===========================================================================
+
+  logic                rq_urgent_ok;
+  logic                rq_normal_ok;
+  logic [NumPorts-1:0] rd_req_urgent;
+  logic [NumPorts-1:0] rd_req_budget;
+  logic [NumPorts-1:0] rd_req_over;
+  logic [NumPorts-1:0] rd_req;
+  logic [NumPorts-1:0] rd_gnt;
+  logic [   PortW-1:0] rd_gnt_idx;
+  logic [   PortW-1:0] rd_ptr_q;
+  logic                rd_any;
+  logic                scrub_gnt;
+
+  assign rq_urgent_ok = (rq_free_i != '0);
+  assign rq_normal_ok = (rq_free_i > (QIdxW + 1)'(UrgentRsv));
+
+  assign rd_req_urgent = rd_line_valid_i & rd_urgent & {NumPorts{rq_urgent_ok}};
+  assign rd_req_budget = rd_line_valid_i & ~rd_urgent & in_budget & {NumPorts{rq_normal_ok}};
+  assign rd_req_over = rd_line_valid_i & ~rd_urgent & ~in_budget & {NumPorts{rq_normal_ok}};
+
+  assign rd_req = (rd_req_urgent != '0) ? rd_req_urgent :
+                  (rd_req_budget != '0) ? rd_req_budget : rd_req_over;
+
+  opd_rr_pick #(
+      .Num(NumPorts)
+  ) u_rd_pick (
+      .req_i(rd_req),
+      .ptr_i(rd_ptr_q),
+      .gnt_o(rd_gnt),
+      .idx_o(rd_gnt_idx),
+      .any_o(rd_any)
+  );
+
+  // Scrub reads take what the ports leave
+  assign scrub_gnt       = scrub_valid_i && !rd_any && rq_normal_ok;
+  assign scrub_ready_o   = scrub_gnt;
+
+  assign rd_line_ready_o = rd_gnt;
+  assign rq_ins_valid_o  = rd_any || scrub_gnt;
+
+  always_comb begin
+    rq_ins_o.daddr = scrub_daddr;
+    rq_ins_o.cls   = ClsScrub;
+    rq_ins_o.port  = '0;
+    rq_ins_o.slot  = '0;
+    if (rd_any) begin
+      rq_ins_o.daddr = rd_daddr[rd_gnt_idx];
+      rq_ins_o.cls   = rd_urgent[rd_gnt_idx] ? ClsUrgent : ClsNormal;
+      rq_ins_o.port  = rd_gnt_idx;
+      rq_ins_o.slot  = rd_line_i[rd_gnt_idx].slot;
+    end
+  end
+
+  // ===========================================================================
+  // Write grant
+  // ===========================================================================
+
+  logic                wq_ok;
+  logic [NumPorts-1:0] wr_req_urgent;
+  logic [NumPorts-1:0] wr_req_budget;
+  logic [NumPorts-1:0] wr_req_over;
+  logic [NumPorts-1:0] wr_req;
+  logic [NumPorts-1:0] wr_gnt;
+  logic [   PortW-1:0] wr_gnt_idx;
+  logic [   PortW-1:0] wr_ptr_q;
+  logic                wr_any;
+
+  assign wq_ok = (wq_free_i != '0) && !wdb_stall_i;
+
+  assign wr_req_urgent = wr_line_valid_i & wr_urgent & {NumPorts{wq_ok}};
+  assign wr_req_budget = wr_line_valid_i & ~wr_urgent & in_budget & {NumPorts{wq_ok}};
+  assign wr_req_over = wr_line_valid_i & ~wr_urgent & ~in_budget & {NumPorts{wq_ok}};
+
+  assign wr_req = (wr_req_urgent != '0) ? wr_req_urgent :
+                  (wr_req_budget != '0) ? wr_req_budget : wr_req_over;
+
+  opd_rr_pick #(
+      .Num(NumPorts)
+  ) u_wr_pick (
+      .req_i(wr_req),
+      .ptr_i(wr_ptr_q),
+      .gnt_o(wr_gnt),
+      .idx_o(wr_gnt_idx),
+      .any_o(wr_any)
+  );
+
+  assign wr_line_ready_o = wr_gnt;
+  assign wq_ins_valid_o  = wr_any;
+
+  // One-hot select keeps the 512-bit data path a flat AND-OR
+  always_comb begin
+    wq_ins_data_o = '0;
+    wq_ins_strb_o = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      wq_ins_data_o |= wr_line_i[p].data & {LineW{wr_gnt[p]}};
+      wq_ins_strb_o |= wr_line_i[p].strb & {LineStrbW{wr_gnt[p]}};
+    end
+  end
+
+  assign wq_ins_o.daddr   = wr_daddr[wr_gnt_idx];
+  assign wq_ins_o.cls     = wr_urgent[wr_gnt_idx] ? ClsUrgent : ClsNormal;
+  assign wq_ins_o.partial = !(&wr_line_i[wr_gnt_idx].strb);
+  assign wq_ins_o.port    = wr_gnt_idx;
+
+  // ===========================================================================
+  // Round-robin pointers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+    end else begin
+      if (rd_any) begin
+        rd_ptr_q <= rd_gnt_idx + 1'b1;
+      end
+      if (wr_any) begin
+        wr_ptr_q <= wr_gnt_idx + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Token buckets
+  // ===========================================================================
+
+  logic [NumPorts-1:0][BucketW-1:0] bucket_d;
+
+  // A port granted a read and a write on its last token drops to zero, not below
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      logic [BucketW:0] filled;
+      logic [BucketW:0] limit;
+      logic [BucketW:0] cost;
+      logic [      1:0] used;
+
+      limit  = {1'b0, cfg_i.regul[p].burst, FracW'(0)};
+      filled = {1'b0, bucket_q[p]} + (BucketW + 1)'(cfg_i.regul[p].rate);
+      if (filled > limit) begin
+        filled = limit;
+      end
+      used = 2'(rd_gnt[p] && !rd_urgent[p]) + 2'(wr_gnt[p] && !wr_urgent[p]);
+      cost = {(TokenW + 1)'(used), FracW'(0)};
+      if (!cfg_i.regul[p].enable) begin
+        bucket_d[p] = limit[BucketW-1:0];
+      end else if (filled > cost) begin
+        bucket_d[p] = BucketW'(filled - cost);
+      end else begin
+        bucket_d[p] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_q <= '0;
+    end else begin
+      bucket_q <= bucket_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_rd_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_gnt));
+
+  a_wr_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_gnt));
+
+  a_rd_gnt_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_gnt & ~rd_line_valid_i) == '0);
+
+  a_wr_gnt_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_gnt & ~wr_line_valid_i) == '0);
+
+  a_rq_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_ins_valid_o |-> rq_free_i != '0);
+
+  a_rq_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rq_ins_valid_o && rq_ins_o.cls != ClsUrgent |-> rq_free_i > (QIdxW + 1)'(UrgentRsv));
+
+  a_wq_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wq_ins_valid_o |-> wq_free_i != '0 && !wdb_stall_i);
+
+  a_free_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rq_free_i <= (QIdxW + 1)'(RdqDepth) && wq_free_i <= (QIdxW + 1)'(WrqDepth));
+
+  // A waiting urgent line is never passed over for a normal one
+  a_urgent_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_req_urgent != '0) |-> (rd_gnt & ~rd_urgent) == '0 && !scrub_gnt);
+`endif
+
+endmodule
