@@ -1,0 +1,385 @@
+9. Models
+=========
+
+The PHY and the DRAM devices are behavioral models in ``dv/models``. The
+module ``tb_dfi_phy`` connects to the DFI ports of ``opd_top`` and holds one
+``tb_ddr4_rank`` per rank. Every DFI phase is decoded into a DRAM command at
+clock ``4c + p`` and handed to the rank or ranks whose CS_n is low. The ranks
+store the data, track every bank and check every timing rule in nCK against
+the configuration. Any violation is reported with ``$error``, which names the
+clock, the rank and the command, and increments an error counter that the
+test reads at the end.
+
+The files are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``tb_dram_pkg.sv``
+     - Configuration struct, presets, command and rule types, mode-register
+       encoding, DBI helpers. Includes the classes below
+   * - ``tb_dram_timing.svh``
+     - Class ``tb_dram_timing``, the timing rules of both ranks and the
+       channel
+   * - ``tb_ddr4_rank.svh``
+     - Class ``tb_ddr4_rank``, one rank of nine x8 devices
+   * - ``tb_dfi_phy_model.svh``
+     - Class ``tb_dfi_phy_model``, the PHY behaviour for one controller
+       cycle
+   * - ``tb_dfi_phy.sv``
+     - Module ``tb_dfi_phy``, ports and test interface
+   * - ``tb_models_test.sv``, ``run.sh``
+     - Self-test of the models
+   * - ``models.f``
+     - File list
+
+The PHY behaviour lives in a class because Verilator inlines module
+functions at every call, which multiplied the C++ build time of the
+testbench.
+
+9.1 Configuration
+-----------------
+
+``tb_dram_cfg_t`` holds every timing in nCK, the PHY latencies and phases,
+the geometry, the feature enables, the CA parity timing of the device and
+the model options. ``ddr4_3200()`` returns the register reset values of the
+Interface Specification, section 7. ``ddr4_1600()`` returns the DDR4-1600
+set. ``with_rd_dbi()`` enables read DBI and adds the JEDEC CL adder to the
+read latency, the read enable and ``rtw``. ``mr_values()`` returns the MR0
+to MR6 opcodes of a configuration, and for the DDR4-3200 preset these equal
+the reset values of the MR registers.
+
+The two presets differ in the values below. Both describe 8 Gb x8 devices
+with CA parity on and 1x refresh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - DDR4-3200
+     - DDR4-1600
+   * - tCK
+     - 0.625 ns
+     - 1.25 ns
+   * - CL, CWL, PL
+     - 22, 16, 6
+     - 11, 9, 4
+   * - WL, RL
+     - 22, 28
+     - 13, 15
+   * - ``phy_wrlat``, ``rddata_en``, ``phy_rdlat``
+     - 17, 23, 2
+     - 8, 10, 2
+   * - ``rd_phase``, ``wr_phase``, ``act_phase``, ``pre_phase``
+     - 1, 3, 0, 2
+     - 2, 0, 1, 3
+   * - tRCD, tRP, tRAS, tRC
+     - 22, 22, 52, 74
+     - 11, 11, 28, 39
+   * - tRRD_S/L, tFAW, tCCD_S/L, tWTR_S/L
+     - 4/8, 34, 4/8, 4/12
+     - 4/5, 20, 4/5, 2/6
+   * - ``rtw``, ``rtr_rank``, ``wtw_rank``, ``wtr_rank``
+     - 14, 6, 6, 4
+     - 8, 6, 6, 4
+   * - tPAR_UNKNOWN, tPAR_ALERT_ON
+     - 6, 16
+     - 4, 9
+   * - tPAR_ALERT_PW min and max
+     - 96, 192
+     - 48, 96
+   * - ``init_reset_ck``, ``init_cke_ck``
+     - 320000, 800000
+     - 160000, 400000
+
+tPAR_ALERT_ON is PL plus 6 ns, rounded up. ``init_reset_ck`` and
+``init_cke_ck`` are the shortest RESET_n low and CKE low times that the
+device accepts at power-up, so a test that shortens ``INIT_WAIT`` must lower
+them to match. ``check_refresh`` is 0 in both presets, because the controller
+does not issue refresh yet.
+
+9.2 PHY model
+-------------
+
+The PHY samples the DFI outputs of cycle ``c`` at the following rising edge
+and drives its own outputs for cycle ``c + 1``. Its checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Write enable
+     - ``dfi_wrdata_en`` on all four phases of the cycle that holds
+       ``4c + wr_phase + phy_wrlat``, and in no other cycle
+   * - Read enable
+     - ``dfi_rddata_en`` on all four phases of the cycle that holds
+       ``4c + rd_phase + rddata_en``, and in no other cycle
+   * - Burst alignment
+     - Both sums above are multiples of four
+   * - ODT
+     - Each rank selected by ``ODT.wrN`` or ``ODT.rdN`` is high for exactly
+       6 nCK from a CAS to rank N, and low otherwise
+   * - Write DBI
+     - When MR5 enables write DBI, DBI_n of a byte is low exactly when the
+       restored byte has more than four zeros
+   * - Command encoding
+     - A12 high on every CAS, no ACT or CAS to both ranks, no CS_n of rank 1
+       with one rank configured, parity bit zero on a deselected phase
+   * - Initialization
+     - No command before ``dfi_init_complete``
+   * - Updates
+     - No command or data enable while ``dfi_ctrlupd_ack`` or
+       ``dfi_phyupd_ack`` is high, and no data transfer outstanding when
+       either acknowledge rises
+   * - PHY update response
+     - ``dfi_phyupd_ack`` within 4096 cycles of the request
+
+The read burst is returned ``phy_rdlat`` cycles after the read enable, with
+``dfi_rddata_valid`` high on all four phases and read DBI applied when MR5
+enables it. ``dfi_init_complete`` rises 50 cycles after ``dfi_init_start``
+(parameter ``TrainCycles``). A controller update is acknowledged after two
+cycles of request, and the low-power request after three. The plusarg
+``+PHYUPD``, or ``enable_phyupd(min, max)``, starts PHY update requests
+separated by random gaps. Each request is held until acknowledged, then for
+4 to 16 more cycles, and dropped.
+
+While ``rst_n`` is low the PHY does not check the DFI outputs, because they
+are random until the first clock edge applies the reset, and the ranks see
+RESET_n low.
+
+9.3 Device model
+----------------
+
+A rank stores each written burst as eight 72-bit beats, keyed by bank group,
+bank, row and column. A line that was never written reads as zero. RESET_n
+low clears the storage, the mode registers and every bank.
+
+The rank checks the power-up sequence in the order below.
+
+1. RESET_n low for at least ``init_reset_ck``, with CKE low when it rises.
+2. CKE low for at least ``init_cke_ck`` after RESET_n rises.
+3. The first MRS at least tXPR after CKE rises.
+4. MR3, MR6, MR5, MR4, MR2, MR1 and MR0 in this order, then ZQCL.
+
+At the ZQCL the decoded mode registers are compared with the configuration
+(BL8, CL, WR, RTP, AL, CWL, refresh mode, PL, write and read DBI, tCCD_L,
+DLL on, no write CRC and no data mask).
+
+The timing rules are checked for every command in nCK, and the table below
+gives the distance between the two commands. WL is AL + CWL + PL and RL is
+AL + CL + PL, plus the read DBI adder when read DBI is on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Rules
+   * - Bank
+     - ACT to ACT tRC, ACT to CAS tRCD - AL, ACT to PRE tRAS, RD to PRE
+       AL + tRTP, WR to PRE WL + 4 + tWR, PRE to ACT tRP
+   * - Bank group
+     - ACT to ACT tRRD_L, CAS to CAS tCCD_L, WR to RD WL + 4 + tWTR_L
+   * - Rank
+     - ACT to ACT tRRD_S, fifth ACT tFAW after the first, CAS to CAS tCCD_S,
+       WR to RD WL + 4 + tWTR_S
+   * - Rank, maintenance
+     - REF to any command tRFC of the refresh mode, MRS to MRS tMRD, MRS to
+       other commands tMOD, ZQCS tZQCS, first ZQCL tZQinit and later ones
+       tZQoper, PRE to REF, MRS, ZQ or SRE tRP
+   * - Rank, power
+     - PDX to any command tXP, SRX to a read tXSDLL and to others tXS, MR0
+       with DLL reset to a read tXSDLL, PDE to PDX tCKE, SRE to SRX tCKESR,
+       CKE high tCKE before PDE or SRE, RD to PDE or SRE RL + 5, WR to PDE or
+       SRE WL + 4 + tWR (WRA one more)
+   * - Channel
+     - RD to WR ``rtw`` on either rank, RD to RD of the other rank
+       ``rtr_rank``, WR to WR of the other rank ``wtw_rank``, WR to RD of the
+       other rank ``wtr_rank``
+
+An RDA precharges the bank at the later of RD + AL + tRTP and ACT + tRAS, and
+a WRA at the later of WR + WL + 4 + tWR and ACT + tRAS. Both also wait for
+the write recovery of an earlier WR to the same row, as an explicit PRE
+would. The next ACT to the bank follows tRP after that. A PRE or PREA to an idle bank restarts its
+precharge period, as JEDEC states that the last PRE to a bank sets it.
+
+The protocol errors are a CAS to a closed bank or to a bank with an
+auto-precharge pending, an ACT to an open bank or beyond the configured row
+bits, REF, MRS, ZQ or SRE with a bank open, any command in self-refresh or
+power-down other than its exit, SRE without a REF since the last SRX, a CKE
+edge together with a command other than SRE, an MRS to MR7 or with BG1 set,
+a CAS column that is not burst aligned, a reserved command code, and any
+command while RESET_n is low or before CKE has risen.
+
+When ``check_refresh`` is set, the rank counts tREFI intervals (divided by the
+refresh mode) from the end of initialization, stops counting in
+self-refresh, and reports more than 8 postponed or 8 pulled-in refreshes
+(16 or 32 in the 2x and 4x modes).
+
+9.4 CA parity
+-------------
+
+Once MR5 holds a non-zero parity latency, every command is checked for even
+parity over ACT_n, A17 to A0, BG1:0 and BA1:0. A command with a parity error
+is handled as a DDR4 device does with the persistent error mode off, in the
+steps below.
+
+1. The command is ignored. Each command received in the tPAR_UNKNOWN window
+   before it is dropped or kept at random (seeded). A dropped write stores no
+   data, a dropped read returns random data, and a dropped MRS restores the
+   old mode register. A dropped SRE leaves the rank in power-down.
+2. ALERT_n goes low at a random clock within tPAR_ALERT_ON and stays low for a
+   random width between the minimum and maximum tPAR_ALERT_PW. ALERT_n of
+   both ranks is combined on ``dfi_alert_n``.
+3. Every bank is precharged internally, with tRP met by the end of
+   tPAR_ALERT_ON plus the maximum tPAR_ALERT_PW.
+4. Commands in that window are ignored. A command after ALERT_n has risen
+   but inside the window is an error.
+5. MR5 A4 reads as set, and parity is not checked again until an MRS to MR5
+   with A4 clear. With MR5 A9 set, checking continues.
+
+``corrupt_parity_next(kind, skip)`` flips the parity bit of the command of
+that kind (``CmdAny`` for any) that follows ``skip`` others, before the rank
+sees it. Only the testbench corrupts parity.
+
+9.5 Test interface
+------------------
+
+The test reaches the models through the functions of ``tb_dfi_phy`` listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``error_count()``
+     - Errors of the PHY and both ranks, zero in a passing test
+   * - ``parity_error_count()``
+     - Parity errors detected by the ranks
+   * - ``report()``
+     - Command counts and errors per rank
+   * - ``corrupt_parity_next(kind, skip)``
+     - Parity corruption, section 9.4
+   * - ``enable_phyupd(min, max)``, ``disable_phyupd()``
+     - PHY update requests with gaps of ``min`` to ``max`` cycles
+   * - ``read_line(r, bg, ba, row, col)``, ``write_line(...)``
+     - Backdoor access to one burst (``tb_line_t``, beat b at index b)
+   * - ``inject_bit_error(r, bg, ba, row, col, beat, bit)``
+     - Flips one stored bit
+   * - ``cmd_count(r, kind)``
+     - Executed commands of a kind
+   * - ``cas_gap_min(r, bg)``, ``cas_gap_other_bg(r)``
+     - Smallest CAS to CAS distance within a bank group and between bank
+       groups, in nCK
+   * - ``clear_counters()``, ``set_verbose(on)``
+     - Counter reset and command trace
+
+Verilator stops at the first ``$error`` unless the run has
+``+verilator+error+limit+N``. A test that raises the limit must read
+``error_count()``.
+
+9.6 Interpretations
+-------------------
+
+The points below are not fixed by the Interface Specification, and the
+models follow the JEDEC DDR4 reading given here.
+
+* The ``TURN`` fields are CAS to CAS distances in nCK, and ``rtw`` applies
+  to a RD and a later WR on any rank.
+* WL in the write recovery and write-to-read rules includes PL, as JEDEC
+  defines WL with CA parity on, although the parity delay applies to both
+  commands.
+* Power-down and self-refresh entry after SRX wait tXS, and self-refresh
+  entry needs the data bursts of the rank finished.
+* The ODT window of 6 nCK starts at the clock of the CAS, on every rank that
+  the ``ODT`` register selects.
+
+9.7 Model self-test
+-------------------
+
+``dv/models/run.sh [build folder]`` runs ``tb_models_test``, which drives the
+DFI directly. It covers initialization of two ranks, writes and reads with
+backdoor and bit-error checks, write and read DBI, and the recovery from a
+parity error. It also provokes a CAS to a closed bank, an ACT to an open
+bank, tCCD_L, tRCD, tFAW and tRAS violations, a missing write enable, a
+broken DBI rule, a missing ODT, an unanswered PHY update, a missed refresh
+deadline, a command during RESET_n and mode registers out of order, and
+checks that each one raises the error count.
+
+9.8 Timing checker testbench
+----------------------------
+
+``dv/unit/bank_timing`` holds the unit testbench of ``opd_bank_timing``. A
+random generator drives ``pick_i`` with commands that ``ready_o`` allows, at
+most one CAS, one ACT and one PRE or rank command per cycle on different
+banks. A rank is held from time to time, so it closes its banks and receives
+PREA, REF, MRS, ZQCS, ZQCL, PDE, PDX, SRE and SRX. A command picked in cycle
+N is placed at clock ``4N`` plus its class phase.
+
+The reference is ``tb_bt_checker``, which keeps a history of past commands
+with their clocks and evaluates each rule pairwise against it. Every
+readiness bit of every bank and rank is checked in every cycle as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Failure
+   * - Never early
+     - A set bit for a command that breaks a state rule or is not yet legal
+       at its clock
+   * - Liveness
+     - A clear bit two or more cycles after the first cycle in which the
+       command is legal. PRE is checked for open banks only
+   * - Open rows
+     - ``rows_o`` differs from the open-row table of the checker
+   * - Second implementation
+     - The earliest clock of ``tb_bt_checker`` differs from that of
+       ``tb_dram_timing``, the rule set of the device model
+
+Two rules are timed as the controller uses them. Every ZQCL takes tZQoper,
+because the initialization sequencer waits tZQinit itself, and the REF that
+JEDEC requires between SRX and SRE is left to the refresh logic.
+
+Each run prints, per class, the number of commands issued, how many cycles
+after the first legal cycle the readiness bit rose (0, 1, 2, 3 or more), and
+the largest distance in nCK from the earliest legal clock to the clock of the
+first ready cycle. ``dv/unit/bank_timing/run.sh [build folder]`` runs the
+DDR4-3200 and DDR4-1600 presets and a random configuration of small timings
+(drawn from the seed, with random phases), three seeds each, for 10,000
+cycles (``CYCLES``). It then checks that the testbench catches a DUT whose
+tRCD, tRP, tFAW, tCCD_L, tWTR_L, ``rtw`` or tRFC1 is 4 nCK shorter than the
+checker's, and ends with ``N passed, N failed``.
+
+9.9 Results
+-----------
+
+The results of the last runs are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Measured
+   * - ``dv/models/run.sh``
+     - Pass
+     - 22 checks, every provoked error detected
+   * - ``dv/unit/bank_timing/run.sh``, 9 random runs
+     - Fail
+     - No early readiness and no open-row mismatch in any run. Every class
+       but PDE is ready in the first legal cycle, at most 3 nCK after the
+       earliest legal clock. PDE fails liveness, see below
+   * - ``dv/unit/bank_timing/run.sh``, 7 shortened timings
+     - Pass
+     - Every shortened rule detected as early readiness
+
+``ready.pde`` is withheld for tRP after a PRE or PREA and for tRFC after a
+REF, where JEDEC allows power-down entry 1 nCK after either (tPRPDEN,
+tREFPDEN). After a REF at DDR4-3200 it comes 560 nCK late. In every other
+case it rises one cycle after the first legal cycle, which the liveness check
+allows.
