@@ -1,0 +1,199 @@
+// =============================================================================
+// opd_maint.sv : refresh, ZQ and power-state manager
+// =============================================================================
+
+module opd_maint
+  import opd_pkg::*;
+#(
+    localparam int unsigned PostponedW = 5
+) (
+    input logic clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input opd_cfg_t cfg_i,
+    input logic init_done_i,
+
+    // Queue state
+    input logic [MaxRanks-1:0] rank_pending_i,
+    input logic                urgent_pending_i,
+    input logic [MaxRanks-1:0] mrs_hold_i,
+
+    // Maintenance source
+    output opd_mcmd_t                mnt_req_o,
+    output logic      [MaxRanks-1:0] mnt_hold_o,
+    input  logic                     mnt_gnt_i,
+
+    // Rank state
+    output logic [MaxRanks-1:0]                 rank_sleep_o,
+    output logic [MaxRanks-1:0]                 rank_self_refresh_o,
+    output logic [MaxRanks-1:0][PostponedW-1:0] ref_postponed_o,
+
+    // DFI low power
+    output logic       dfi_lp_ctrl_req_o,
+    output logic [3:0] dfi_lp_ctrl_wakeup_o,
+    input  logic       dfi_lp_ctrl_ack_i
+);
+
+  // 256 DFI cycles, below tXSDLL at every supported speed bin
+  localparam logic [3:0] LpWakeup = 4'd4;
+
+  logic    [MaxRanks-1:0] configured;
+  logic    [MaxRanks-1:0] enable;
+  logic    [MaxRanks-1:0] owed;
+  logic    [MaxRanks-1:0] forced;
+  logic    [MaxRanks-1:0] pull_ok;
+  logic    [MaxRanks-1:0] zq_due;
+  logic    [MaxRanks-1:0] zq_late;
+  logic    [MaxRanks-1:0] ref_done;
+  logic    [MaxRanks-1:0] zq_done;
+  logic    [MaxRanks-1:0] settled;
+  logic    [MaxRanks-1:0] offer;
+  logic    [MaxRanks-1:0] slot;
+  logic    [MaxRanks-1:0] gnt;
+  opd_mc_e [MaxRanks-1:0] rank_cmd;
+  logic    [   RankW-1:0] slot_rank;
+  logic                   slot_any;
+  logic    [   RankW-1:0] turn_q;
+  logic                   lp_req_q;
+  logic                   lp_ack_q;
+  logic                   lp_clear;
+
+  assign configured = cfg_i.map.two_ranks ? '1 : MaxRanks'(1);
+  assign enable     = init_done_i ? configured : '0;
+
+  // ===========================================================================
+  // Per-rank timers and state machines
+  // ===========================================================================
+
+  for (genvar r = 0; r < MaxRanks; r++) begin : g_rank
+    opd_refresh #(
+        .Rank(r)
+    ) u_refresh (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cfg_i      (cfg_i),
+        .run_i      (enable[r]),
+        .pause_i    (rank_self_refresh_o[r]),
+        .ref_done_i (ref_done[r]),
+        .zq_done_i  (zq_done[r]),
+        .owed_o     (owed[r]),
+        .forced_o   (forced[r]),
+        .pull_ok_o  (pull_ok[r]),
+        .zq_due_o   (zq_due[r]),
+        .zq_late_o  (zq_late[r]),
+        .postponed_o(ref_postponed_o[r])
+    );
+
+    opd_maint_rank u_rank (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_i           (cfg_i),
+        .enable_i        (enable[r]),
+        .rank_pending_i  (rank_pending_i[r]),
+        .urgent_pending_i(urgent_pending_i),
+        .mrs_hold_i      (mrs_hold_i[r]),
+        .lp_clear_i      (lp_clear),
+        .owed_i          (owed[r]),
+        .forced_i        (forced[r]),
+        .pull_ok_i       (pull_ok[r]),
+        .zq_due_i        (zq_due[r]),
+        .zq_late_i       (zq_late[r]),
+        .cmd_o           (rank_cmd[r]),
+        .gnt_i           (gnt[r]),
+        .hold_o          (mnt_hold_o[r]),
+        .sleep_o         (rank_sleep_o[r]),
+        .self_refresh_o  (rank_self_refresh_o[r]),
+        .settled_o       (settled[r]),
+        .ref_done_o      (ref_done[r]),
+        .zq_done_o       (zq_done[r])
+    );
+
+    assign offer[r] = (rank_cmd[r] != McNone);
+    assign gnt[r]   = mnt_gnt_i && slot[r];
+  end
+
+  // ===========================================================================
+  // Shared maintenance slot
+  // ===========================================================================
+
+  // The pointer turns every cycle, so a rank whose command waits on its
+  // timing delays the other rank by one cycle at most.
+  opd_rr_pick #(
+      .Num(MaxRanks)
+  ) u_slot_pick (
+      .req_i(offer),
+      .ptr_i(turn_q),
+      .gnt_o(slot),
+      .idx_o(slot_rank),
+      .any_o(slot_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= turn_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    mnt_req_o = '0;
+    if (slot_any) begin
+      mnt_req_o.cmd  = rank_cmd[slot_rank];
+      mnt_req_o.rank = slot_rank;
+    end
+  end
+
+  // ===========================================================================
+  // DFI low power
+  // ===========================================================================
+
+  // The request is raised while every configured rank is in self-refresh and
+  // dropped as soon as one of them starts to leave. SRX waits until the
+  // acknowledge has fallen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lp_req_q <= 1'b0;
+      lp_ack_q <= 1'b0;
+    end else begin
+      lp_req_q <= init_done_i && ((settled | ~configured) == '1);
+      lp_ack_q <= dfi_lp_ctrl_ack_i;
+    end
+  end
+
+  assign lp_clear             = !lp_req_q && !lp_ack_q;
+  assign dfi_lp_ctrl_req_o    = lp_req_q;
+  assign dfi_lp_ctrl_wakeup_o = LpWakeup;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_gnt_with_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_gnt_i |-> (mnt_req_o.cmd != McNone));
+
+  a_req_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mnt_req_o.cmd != McNone) |-> mnt_hold_o[mnt_req_o.rank]);
+
+  a_one_rank_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
+
+  a_configured_ranks_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mnt_hold_o & ~configured) == '0);
+
+  a_lp_with_self_refresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dfi_lp_ctrl_req_o |-> ((rank_self_refresh_o | ~configured) == '1));
+
+  a_no_srx_under_lp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mnt_req_o.cmd == McSrx) |-> !dfi_lp_ctrl_req_o && !lp_ack_q);
+`endif
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,294 @@
+// =============================================================================
+// opd_maint_rank.sv : refresh, ZQ and power state of one rank
+// =============================================================================
+
+module opd_maint_rank
+  import opd_pkg::*;
+(
+    input logic clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Only the power fields are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input opd_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Rank activity
+    input logic enable_i,
+    input logic rank_pending_i,
+    input logic urgent_pending_i,
+    input logic mrs_hold_i,
+    input logic lp_clear_i,
+
+    // Refresh and ZQ demand
+    input logic owed_i,
+    input logic forced_i,
+    input logic pull_ok_i,
+    input logic zq_due_i,
+    input logic zq_late_i,
+
+    // Maintenance slot
+    output opd_mc_e cmd_o,
+    input  logic    gnt_i,
+    output logic    hold_o,
+
+    // State
+    output logic sleep_o,
+    output logic self_refresh_o,
+    output logic settled_o,
+    output logic ref_done_o,
+    output logic zq_done_o
+);
+
+  localparam int unsigned IdleW = 16;
+  // A short gap in a stream must not close its rows for a pull-in refresh
+  localparam logic [IdleW-1:0] PullInIdle = IdleW'(8);
+
+  typedef enum logic [3:0] {
+    RankAwake,
+    RankPrea,
+    RankClosed,
+    RankRef,
+    RankZq,
+    RankPde,
+    RankDown,
+    RankPdx,
+    RankSre,
+    RankSelf,
+    RankSrx
+  } rank_state_e;
+
+  typedef enum logic [1:0] {
+    JobRefresh,
+    JobPowerDown,
+    JobSelfRefresh
+  } job_e;
+
+  rank_state_e             state_q;
+  rank_state_e             state_d;
+  rank_state_e             closed_next;
+  job_e                    job_q;
+  job_e                    job_d;
+  logic                    refreshed_q;
+  logic        [IdleW-1:0] idle_q;
+  logic                    quiet;
+  logic                    pull_in;
+  logic                    pd_want;
+  logic                    sr_want;
+  logic                    zq_want;
+  logic                    pd_wake;
+  logic                    sr_wake;
+
+  // ===========================================================================
+  // Idle time and entry conditions
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+    end else if (!enable_i || rank_pending_i) begin
+      idle_q <= '0;
+    end else if (idle_q != '1) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  assign quiet   = !rank_pending_i && !urgent_pending_i && !mrs_hold_i;
+  assign pull_in = quiet && pull_ok_i && (idle_q >= PullInIdle);
+  assign pd_want = quiet && cfg_i.pwr.pd_en && (idle_q >= cfg_i.pwr.pd_idle);
+  assign sr_want = quiet && cfg_i.pwr.sr_en && (idle_q >= cfg_i.pwr.sr_idle);
+
+  // ZQCS goes after a refresh in the same hold or on a quiet rank. Urgent work
+  // defers it until it is twice its interval old.
+  assign zq_want = zq_due_i && (refreshed_q || quiet) && (zq_late_i || !urgent_pending_i);
+
+  assign pd_wake = rank_pending_i || mrs_hold_i || !cfg_i.pwr.pd_en || owed_i || sr_want;
+  assign sr_wake = rank_pending_i || mrs_hold_i || !cfg_i.pwr.sr_en;
+
+  // ===========================================================================
+  // Next step with every bank closed
+  // ===========================================================================
+
+  // Self-refresh entry comes after every owed refresh and skips pull-in,
+  // because SRX restarts the debt at zero.
+  always_comb begin
+    if (forced_i || (quiet && owed_i)) begin
+      closed_next = RankRef;
+    end else if (zq_want) begin
+      closed_next = RankZq;
+    end else if ((job_q == JobSelfRefresh) && sr_want) begin
+      closed_next = RankSre;
+    end else if ((job_q != JobSelfRefresh) && pull_in) begin
+      closed_next = RankRef;
+    end else if ((job_q == JobPowerDown) && pd_want) begin
+      closed_next = RankPde;
+    end else begin
+      closed_next = RankAwake;
+    end
+  end
+
+  // ===========================================================================
+  // State machine
+  // ===========================================================================
+
+  always_comb begin
+    state_d = state_q;
+    job_d   = job_q;
+
+    unique case (state_q)
+      RankAwake: begin
+        if (!enable_i) begin
+          state_d = RankAwake;
+        end else if (forced_i) begin
+          state_d = RankPrea;
+          job_d   = JobRefresh;
+        end else if (quiet && (owed_i || zq_due_i)) begin
+          state_d = RankPrea;
+          job_d   = JobRefresh;
+        end else if (sr_want) begin
+          state_d = RankPrea;
+          job_d   = JobSelfRefresh;
+        end else if (pd_want) begin
+          state_d = RankPrea;
+          job_d   = JobPowerDown;
+        end else if (pull_in) begin
+          state_d = RankPrea;
+          job_d   = JobRefresh;
+        end
+      end
+
+      // PREA is dropped when the reason for the hold is gone before its grant
+      RankPrea: begin
+        if (gnt_i) begin
+          state_d = RankClosed;
+        end else if (closed_next == RankAwake) begin
+          state_d = RankAwake;
+        end
+      end
+
+      // One cycle to see the debt and ZQ timer after the last grant
+      RankClosed: state_d = closed_next;
+
+      RankRef, RankZq: begin
+        state_d = gnt_i ? RankClosed : closed_next;
+      end
+
+      RankPde: begin
+        state_d = gnt_i ? RankDown : closed_next;
+      end
+
+      RankSre: begin
+        state_d = gnt_i ? RankSelf : closed_next;
+      end
+
+      RankDown: begin
+        if (pd_wake) begin
+          state_d = RankPdx;
+          if (sr_want) begin
+            job_d = JobSelfRefresh;
+          end
+        end
+      end
+
+      RankPdx: begin
+        if (gnt_i) begin
+          state_d = RankClosed;
+        end
+      end
+
+      RankSelf: begin
+        if (sr_wake) begin
+          state_d = RankSrx;
+        end
+      end
+
+      RankSrx: begin
+        if (gnt_i) begin
+          state_d = RankClosed;
+          job_d   = JobRefresh;
+        end
+      end
+
+      default: state_d = RankAwake;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= RankAwake;
+      job_q       <= JobRefresh;
+      refreshed_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      job_q   <= job_d;
+      if (state_d == RankAwake) begin
+        refreshed_q <= 1'b0;
+      end else if (ref_done_o) begin
+        refreshed_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    unique case (state_q)
+      RankPrea: cmd_o = McPrea;
+      RankRef:  cmd_o = McRef;
+      RankZq:   cmd_o = McZqcs;
+      RankPde:  cmd_o = McPde;
+      RankPdx:  cmd_o = McPdx;
+      RankSre:  cmd_o = McSre;
+      RankSrx:  cmd_o = lp_clear_i ? McSrx : McNone;
+      default:  cmd_o = McNone;
+    endcase
+  end
+
+  assign hold_o         = (state_q != RankAwake);
+  assign sleep_o        = (state_q inside {RankDown, RankPdx, RankSelf, RankSrx});
+  assign self_refresh_o = (state_q inside {RankSelf, RankSrx});
+  assign settled_o      = (state_q == RankSelf);
+  assign ref_done_o     = gnt_i && (state_q == RankRef);
+  assign zq_done_o      = gnt_i && (state_q == RankZq);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_state_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {RankAwake, RankPrea, RankClosed, RankRef, RankZq, RankPde, RankDown,
+                    RankPdx, RankSre, RankSelf, RankSrx});
+
+  a_gnt_with_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> (cmd_o != McNone));
+
+  a_offer_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_o != McNone) |-> hold_o);
+
+  a_sleep_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sleep_o |-> hold_o);
+
+  a_idle_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> (state_q == RankAwake));
+
+  a_sre_with_debt_paid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_o == McSre) |-> !owed_i);
+
+  a_srx_after_dfi_wake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_o == McSrx) |-> lp_clear_i);
+
+  a_forced_not_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    forced_i && (state_q inside {RankPrea, RankClosed, RankRef})
+    |=> (state_q inside {RankPrea, RankClosed, RankRef}));
+`endif
+  // verilog_format: on
+
+endmodule
