@@ -1,0 +1,517 @@
+=====================================
+Oropendola-DMC Verification
+=====================================
+
+1. Top-level testbench
+======================
+
+The top-level testbench ``tb_top`` places ``opd_top``, with its default type
+parameters, between four AXI4 masters, one APB4 requester and the DFI PHY
+model with two DDR4 ranks. A transaction-level reference model checks every
+R beat and every B response. The testbench is written from the Oropendola-DMC
+Interface Specification and the port list of ``opd_top`` only, so every
+expected value comes from the specification and never from the design.
+
+Every test is compiled once with Verilator (``--binary --timing --assert``,
+``-x-assign unique -x-initial unique``) and run with
+``+verilator+rand+reset+2`` and ``+verilator+seed+N``, so the design leaves
+reset from a random initial state. The test is selected with ``+TEST=name``
+and its stimulus seed with ``+SEED=n``.
+
+1.1 Components
+--------------
+
+The testbench is built from the parts listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Kind
+     - Function
+   * - ``tb_top``
+     - module
+     - Clock (400 MHz), reset, design, models, per-cycle step of the bus
+       models, watchdog, test selection
+   * - ``tb_axi_master``
+     - class, one per port
+     - AXI4 master with random gaps and backpressure, slave-side protocol
+       checks
+   * - ``tb_apb_master``
+     - class
+     - APB4 requester with ``pready`` and ``pslverr`` checks
+   * - ``tb_ref_model``
+     - class
+     - Memory image, ordering windows, responses, completion bounds, cover
+       counts, request trace
+   * - ``tb_ecc``
+     - class
+     - Independent (72,64) Hsiao encoder and decoder
+   * - ``tb_traffic``
+     - class
+     - Random burst generator
+   * - ``tb_ideal_sched``
+     - class
+     - Ideal look-ahead scheduler of the random-bandwidth target
+   * - ``tb_dfi_monitor``
+     - module
+     - DFI command decode, command log, data-bus occupancy, same bank group
+       CAS spacing
+   * - ``tb_dfi_phy``
+     - module
+     - PHY and device model, described in the Models section
+
+1.2 Sampling
+------------
+
+Cycle ``c`` is the interval after the ``c``-th rising edge of the clock. The
+bus models drive their outputs at the falling edge and sample the design
+200 ps later. A handshake sampled in cycle ``c`` is the transfer at the end of
+cycle ``c``, and the DFI monitor samples the DFI at the same falling edge, so
+latencies are counted in whole cycles with the handshake cycle as 0.
+
+Reset is asserted just after time 0, so the asynchronous reset of the design
+sees an edge, and released 200 ps after a rising edge, which models a
+synchronous release.
+
+1.3 Configuration and initialization
+------------------------------------
+
+Each test takes a preset of ``tb_dram_pkg`` (``ddr4_3200`` or
+``ddr4_1600``), adjusts it and hands the same values to the PHY model. The
+register image is derived from the preset as listed below, and every register
+is read back after it is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Source
+   * - ``TIM0`` to ``TIM9``, ``LAT``, ``TURN``, ``PHY``, ``PHASE``
+     - Timing, latency and phase fields of the preset
+   * - ``MAP``
+     - ``two_ranks``, ``row_sel = row_bits - 15``, bank hash of the test
+   * - ``FEAT``, ``REF``
+     - DBI and parity enables, refresh mode of the preset
+   * - ``MR0`` to ``MR6``
+     - ``mr_values()`` of the preset
+   * - ``PAGE``, ``SCHED``, ``SCHED2``, ``QOS``, ``AGE0``, ``AGE1``
+     - Reset values, unless the test sets them
+   * - ``INIT_WAIT``
+     - ``reset_low`` 2 and ``cke_wait`` 4 (32 and 64 cycles)
+
+The test then writes ``CTRL.init_start`` and polls ``STATUS.init_done``
+every eight cycles. Every AXI ready must stay low until the last poll that
+still reads ``init_done`` low.
+
+2. Bus models
+=============
+
+2.1 AXI4 master
+---------------
+
+Each port has its own master and its own random stream. A burst is submitted
+to the master, which drives AR, or AW and W, on its own. W beats are driven
+independently of AW, and a share of the writes (``aw_late``) holds its AW
+back by 1 to 12 cycles, so W beats often arrive first. AxCACHE, AxPROT and
+AxREGION are random.
+
+The knobs of the master are listed below, in percent per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``gap_ar``, ``gap_aw``, ``gap_w``
+     - 10
+     - Chance that a ready valid is held back for one more cycle
+   * - ``ready_r``, ``ready_b``
+     - 80
+     - Chance that RREADY or BREADY is high in a cycle
+   * - ``aw_late``
+     - 20
+     - Share of writes whose AW waits 1 to 12 cycles
+
+The master checks the slave side of the protocol as follows:
+
+* AWREADY, WREADY, ARREADY, RVALID and BVALID are low in reset and in the
+  cycle after reset is released.
+* No ready is high before ``STATUS.init_done`` was read high.
+* R and B hold their payload until their handshake.
+* R beats arrive in AR order across all IDs, contiguous per burst, with the
+  ID of the burst and RLAST on the last beat only.
+* B responses arrive in AW order with the ID of the burst, never before the
+  last W beat.
+
+A reset drops every queued and outstanding burst without a response.
+
+2.2 APB4 requester
+------------------
+
+Accesses are queued and run one at a time, with a setup phase and one access
+phase. ``pready`` must be high in the first access phase, and low in reset.
+The expected ``pslverr`` is given by the test for every access.
+
+3. Reference model
+==================
+
+3.1 Memory image
+----------------
+
+The image holds, for each line, the list of versions that writes have
+created, oldest first. A write burst is cut into segments, a segment being
+the beats that fall into one line without a break (each beat of a FIXED
+burst is a segment of its own). At the AW handshake each segment adds a
+version, which is the newest version of the line with the strobed bytes
+replaced. The version records the AW cycle and, once the burst is answered,
+the B cycle.
+
+A segment with all 64 strobes set gives a clean version. A segment with
+fewer strobes over a version with an uncorrectable code word gives a version
+that is poisoned in all eight code words, as the Oropendola-DMC Interface
+Specification (section 6.3) requires. Content placed through the device
+backdoor enters the image as a version that is answered at once.
+
+3.2 Read checks
+---------------
+
+A read burst is cut into segments in the same way, and each segment must
+match one version of its line as a whole. The permitted versions lie in a
+window given by the rules below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Rule
+   * - Oldest
+     - The newest version whose B response came before the AR handshake of
+       the read
+   * - Oldest, same port and ID
+     - No older than the version that the previous read of the line with the
+       same port and ID returned
+   * - Newest
+     - The newest version whose AW handshake came no later than the last
+       beat of the segment
+
+A beat matches a version when its data equals the 32-byte half of the line
+that holds the beat address and its response is OKAY, or, for a half with an
+uncorrectable code word, when the response is SLVERR with RUSER set. A burst
+that starts at or above the capacity must return DECERR with zero data on
+every beat, and a write there DECERR on B, without any change to the image.
+
+3.3 ECC
+-------
+
+``tb_ecc`` takes the 64 columns from the table of the specification and
+checks them against the stated rule (weight-3 values in increasing order,
+then the eight smallest weight-5 values). It encodes lines in the burst
+layout of the device (beat ``b`` at bits ``72b+71:72b``, check byte on lane
+8) and adds ``03`` to every check byte of a poisoned line. Tests use it to
+compare the device content after a write with the expected code words, and to
+predict the syndrome of an injected error.
+
+3.4 Completion bounds
+---------------------
+
+Every read is checked from its AR handshake to its last R beat, and every
+write from its last W beat (or its AW, when later) to its B response. Cycles
+in which the master held RREADY or BREADY low with a response waiting are
+subtracted, and each REF seen on the DFI in the interval adds ``tRFC``.
+Because a port answers in order, a burst whose predecessor on the port
+finished late may also take until that completion plus ``2n`` cycles. The
+bounds are those of the specification, section 6.4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Bound in cycles
+   * - Urgent read of one line, DDR4-3200 and reset ``AGE`` values
+     - 128
+   * - Every other read of ``n`` lines
+     - ``AGE.read + 1024 + 2n``
+   * - Write of ``n`` lines
+     - ``AGE.write + 1024 + 2n``
+
+3.5 Ideal scheduler
+-------------------
+
+The ideal scheduler takes the line requests in the order of their address
+handshakes and the timing of the configuration. In each cycle it issues the
+oldest row-hit CAS that meets every rule, then an ACT for the oldest request
+of a closed bank, then a PRE for the oldest request whose bank holds a row
+that no request in the window hits. The window is the 128 oldest requests not
+yet issued, and the commands sit at the phases of the ``PHASE`` register.
+
+The rules of the ideal scheduler are listed below, in nCK between command
+times ``4c + phase``. The turnaround fields of ``TURN`` are taken as CAS to
+CAS distances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Rules
+   * - Bank
+     - ACT to ACT ``tRC``, ACT to CAS ``tRCD - AL``, ACT to PRE ``tRAS``,
+       RD to PRE ``AL + tRTP``, WR to PRE ``WL + 4 + tWR``, PRE to ACT
+       ``tRP``
+   * - Bank group
+     - ACT to ACT ``tRRD_L``, CAS to CAS ``tCCD_L``, WR to RD
+       ``WL + 4 + tWTR_L``
+   * - Rank
+     - ACT to ACT ``tRRD_S``, four ACTs in ``tFAW``, CAS to CAS ``tCCD_S``,
+       WR to RD ``WL + 4 + tWTR_S``
+   * - Channel
+     - RD to WR ``rtw``, RD to RD of the other rank ``rtr_rank``, WR to WR of
+       the other rank ``wtw_rank``, WR to RD of the other rank ``wtr_rank``,
+       one data burst per cycle
+
+4. Stimulus
+===========
+
+4.1 Random bursts
+-----------------
+
+``tb_traffic`` draws bursts over a pool of 4 KB pages whose lines all hold
+known content. The knobs are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``write_pct``
+     - 40
+     - Share of writes
+   * - ``full_pct``
+     - 40
+     - Share of aligned whole-line INCR bursts, all strobes set
+   * - ``partial_pct``
+     - 30
+     - Share of other writes with random strobes
+   * - ``narrow_pct``
+     - 20
+     - Share of bursts with AxSIZE below 5
+   * - ``wrap_pct``, ``fixed_pct``
+     - 15, 10
+     - Share of WRAP (2, 4, 8, 16 beats) and FIXED bursts
+   * - ``unaligned_pct``
+     - 30
+     - Share of INCR and FIXED bursts with an unaligned start
+   * - ``decerr_pct``
+     - 2
+     - Share of bursts placed above the capacity
+   * - ``long_pct``
+     - 3
+     - Share of INCR bursts of 16 to 256 beats
+   * - ``lock_pct``
+     - 3
+     - Share of exclusive bursts
+   * - ``id_count``
+     - 8
+     - IDs in use per port
+
+4.2 Restrictions
+----------------
+
+Two ports that write one line at the same time may take effect in either
+order, which the image of section 3.1 cannot follow. The generator therefore
+never writes a line while a write of another port to it is outstanding
+(from submission to B). A port may write a line again while its own write is
+outstanding only under the same ID, so the order is the AXI order of that ID.
+Reads race writes freely. The directed race tests cover the cross-port write
+cases with both orders allowed.
+
+5. Tests
+========
+
+Every test ends with one line ``TEST name PASS`` or ``TEST name FAIL``. It
+fails on any scoreboard or protocol error, any error of the device or PHY
+model, any assertion of the design, a watchdog (no handshake for 20,000
+cycles while a transfer is outstanding) and any burst still open at the end.
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criterion beyond the common checks
+   * - ``tb_selfcheck``
+     - A wrong line planted in the image, an unknown uncorrectable line in
+       the device, a bound below the latency
+     - Each planted fault is reported
+   * - ``smoke``
+     - Register port rules, one line written and read on port 0
+     - ``ID`` value, ``pslverr`` and zero data on unmapped and unaligned
+       offsets, locked register unchanged, device holds the encoded line
+   * - ``idle_latency``
+     - Single reads on an idle controller, closed and open page policy
+     - AR to RD at most 4 cycles on a page hit, at most
+       ``4 + ceil((tRCD - AL + act_phase - rd_phase) / 4)`` on a closed bank,
+       last DFI data to first R beat at most 3 cycles
+   * - ``rand_1port``, ``rand_4port``
+     - Random bursts of section 4 on one or four ports, random pacing. The
+       seed selects page policy, bank hash and DBI. Plusargs add two ranks
+       (``+TWO_RANKS``), PHY update requests (``+PHYUPD``) and a stress mix
+       of partial writes on two pages (``+STRESS``)
+     - Common checks
+   * - ``bursts``
+     - WRAP of every length and size, FIXED and narrow INCR, aligned and
+       unaligned, 256-beat bursts, every AW late
+     - Common checks
+   * - ``same_line_race``
+     - Full line written, then a partial write, a read and a full write to
+       it from three ports within four cycles
+     - Read returns one of the four permitted lines, final content is one of
+       the two write orders and agrees with the read
+   * - ``r1_chain``
+     - Full then partial write and a read of one line, also two half-line
+       writes, alone on port 0, normal and urgent
+     - Every chain completes within its bound
+   * - ``r4_fwd_stream``
+     - Two sequential read streams, writes on port 3, reads of the written
+       lines on port 2
+     - ``EVT5`` (forwards) increases
+   * - ``r5_retire``
+     - Write, then a read of the same line 0 to 159 cycles after B, while
+       port 2 keeps writing other lines
+     - Common checks
+   * - ``reset_mid``
+     - Reset during traffic on every port and the APB, then an APB read and
+       two AXI bursts in the first cycle after reset
+     - APB read completes in its first access phase with the ``ID`` value,
+       registers back at reset values, no AXI transfer before init
+   * - ``tccd_l_3200``, ``tccd_l_1600``
+     - Reads of one bank group from four ports, then random traffic
+     - Closest same bank group CAS pair at least ``tCCD_L`` and at most
+       ``tCCD_L + 3`` nCK
+   * - ``ecc_ce``
+     - One bit flipped in the device, line read
+     - Data corrected, ``ECC_CE_CNT`` up by one, ``INT_STATUS.ce`` and
+       ``irq_o``, log syndrome and address
+   * - ``ecc_ue``
+     - Two bits flipped in one code word, line read, then a partial write,
+       then a full write
+     - SLVERR with RUSER on the beat of the bad word only, ``ECC_UE_CNT``,
+       log, poisoned line in the device and on every later read until the
+       full write
+   * - ``seq_bw``
+     - Sequential one-line reads from two ports, open page policy
+     - Data-bus occupancy at least 90%
+   * - ``urgent_bound``
+     - Ports 0 to 2 write random lines, port 3 is urgent with four reads
+       outstanding
+     - Every urgent read within 128 cycles
+   * - ``rand_bw``
+     - Random one-line bursts, two reads per write, two ranks
+     - Occupancy at least 85% of the ideal scheduler on the same trace
+
+6. Cover points
+===============
+
+The reference model counts the events below in every test and prints them
+at the end (``COVER`` lines).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - Each burst type, read and write
+     - ``rand_*``, ``bursts``
+   * - WRAP of 2, 4, 8 and 16 beats
+     - ``rand_*``, ``bursts``
+   * - Narrow, unaligned, exclusive, several lines, 256 beats
+     - ``rand_*``, ``bursts``
+   * - Full-line and partial-line write segments
+     - Every test with writes
+   * - DECERR read and write
+     - ``rand_*``
+   * - Read returned an older version than the newest
+     - ``rand_*``, ``r4_fwd_stream``
+   * - Read returned a write before its B
+     - ``rand_*``, ``r4_fwd_stream``
+   * - W beats before their AW (per port count)
+     - ``bursts``
+   * - Forward, RMW read, urgent CAS (``EVT5`` to ``EVT7``)
+     - ``rand_*``, ``r4_fwd_stream``, ``urgent_bound``
+   * - Every outcome of the same-line race
+     - ``same_line_race``
+
+7. Running the tests
+====================
+
+``dv/run_tests.sh [build folder]`` compiles the testbench once (default
+folder ``build/tb``, or ``BUILD_DIR``) and runs every line of
+``dv/tests/cases/top.list``, two at a time (``JOBS``). A line holds the test
+name, the seed and optional plusargs. The script prints one PASS or FAIL line
+per test with its ``MEASURE`` lines, and ends with ``N passed, N failed``. It
+exits non-zero on a failed build, a failed test, a crash, a timeout
+(``TEST_TIMEOUT``, 1200 s) or a log without its result line. The C++ of the
+build is compiled at ``-O0`` (``TB_OPT`` sets the fast-path level), which
+keeps the build near two minutes.
+
+8. Results
+==========
+
+The results of the last run are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``tb_selfcheck``
+     - Pass
+     - Every planted fault reported
+   * - ``smoke``
+     - Pass
+     - 
+   * - ``idle_latency``
+     - Pass
+     - Page hit 4 cycles, closed bank 10 cycles (penalty 6), return 3 cycles
+   * - ``rand_1port`` seeds 1 and 3, ``rand_4port`` seeds 4, 6 and 8
+     - Pass
+     - 
+   * - ``rand_1port`` seed 2, ``rand_4port`` seeds 5 and 7, ``same_line_race`` seed 2, ``reset_mid`` seed 2
+     - Fail
+     - Design assertion ``a_act_needs_cke`` four cycles after reset, from the random initial state of these seeds
+   * - ``bursts``, ``same_line_race`` seed 1, ``r1_chain``, ``r5_retire``, ``reset_mid`` seed 1
+     - Pass
+     - 
+   * - ``r4_fwd_stream``
+     - Pass
+     - 76 forwards
+   * - ``tccd_l_3200``
+     - Pass
+     - Closest same bank group CAS pair 8 nCK (tCCD_L 8)
+   * - ``tccd_l_1600``
+     - Pass
+     - Closest same bank group CAS pair 8 nCK (tCCD_L 5)
+   * - ``ecc_ce``, ``ecc_ue``
+     - Pass
+     - 
+   * - ``seq_bw``
+     - Pass
+     - Occupancy 99.7% (target 90%)
+   * - ``urgent_bound``
+     - Pass
+     - Urgent read at most 58 cycles (limit 128)
+   * - ``rand_bw``
+     - Pass
+     - Occupancy 75.6% against 80.8% for the ideal scheduler, 93.6% (target 85%)
+
+The stress variant of ``rand_4port`` (``+STRESS``, one page pair, 80% partial
+writes, 16 bursts open per port) was also run with seeds 9 and 27 outside the
+list. Both fail the read bound on bursts of more than 32 lines (62 lines in
+2330 cycles against 2172, 36 lines in 2145 against 2120). No other check
+failed in those runs. Refresh, ZQ calibration, power-down, self-refresh,
+scrub and alert replay are not built in the design, so no test covers them
+yet, and the device model runs with its refresh deadline check off.

@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : build the top-level testbench and run the test list
+# =============================================================================
+
+set -u
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+build="${1:-${BUILD_DIR:-build/tb}}"
+list="${TEST_LIST:-dv/tests/cases/top.list}"
+jobs="${JOBS:-2}"
+limit="${TEST_TIMEOUT:-1200}"
+cflags="${TB_OPT:--O0}"
+
+cd "$root"
+mkdir -p "$build/logs"
+build="$(cd "$build" && pwd)"
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+
+if [ -f rtl/opd_top.f ]; then
+  rtl_args=(-f rtl/opd_top.f)
+else
+  rtl_args=(rtl/opd_pkg.sv rtl/opd_ecc_pkg.sv)
+  for file in rtl/*.sv; do
+    case "$file" in
+      rtl/opd_pkg.sv | rtl/opd_ecc_pkg.sv) ;;
+      *) rtl_args+=("$file") ;;
+    esac
+  done
+fi
+
+tb_files=(
+  dv/models/tb_dram_pkg.sv
+  dv/models/tb_dfi_phy.sv
+  dv/tb/tb_axi_if.sv
+  dv/tb/tb_apb_if.sv
+  dv/tb/tb_pkg.sv
+  dv/tb/tb_dfi_monitor.sv
+  dv/tb/tb_top.sv
+)
+
+mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+
+echo "build: $build"
+if ! verilator --binary --timing --assert \
+    -x-assign unique -x-initial unique \
+    --threads 1 -j "$jobs" --timescale 1ps/1ps --unroll-count 8 \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -Idv/tb -Idv/models \
+    --top-module tb_top -Mdir "$build/obj" -o tb_top \
+    -MAKEFLAGS "OPT_FAST=$cflags OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    "${rtl_args[@]}" "${tb_files[@]}" > "$build/logs/build.log" 2>&1; then
+  grep -m 20 '%Error' "$build/logs/build.log"
+  echo "FAIL build, see $build/logs/build.log"
+  echo "0 passed, ${#tests[@]} failed"
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+
+run_one() {
+  local name="$1" seed="$2"
+  shift 2
+  local log="$build/logs/${name}_${seed}.log"
+  timeout "$limit" "$build/obj/tb_top" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  echo $? > "$log.rc"
+}
+
+running=0
+for line in "${tests[@]}"; do
+  read -r -a fields <<< "$line"
+  run_one "${fields[@]}" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+for line in "${tests[@]}"; do
+  read -r -a fields <<< "$line"
+  name="${fields[0]}"
+  seed="${fields[1]}"
+  log="$build/logs/${name}_${seed}.log"
+  rc="$(cat "$log.rc" 2>/dev/null || echo 1)"
+  if [ "$rc" = "0" ] && grep -q "^TEST $name PASS$" "$log"; then
+    echo "PASS $name $seed"
+    passed=$((passed + 1))
+  else
+    if [ "$rc" = "124" ]; then
+      reason="timeout after ${limit} s"
+    elif grep -q "^TEST $name FAIL$" "$log"; then
+      reason="$(grep -m 1 '^ERROR' "$log")"
+    else
+      reason="no result line, exit $rc: $(grep -m 1 -E '%Error|%Fatal|ERROR' "$log")"
+    fi
+    echo "FAIL $name $seed: $reason"
+    failed=$((failed + 1))
+  fi
+  grep '^MEASURE' "$log" | sed 's/^/    /'
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,389 @@
+// =============================================================================
+// tb_ref_model.svh : memory image, ordering windows and completion bounds
+// =============================================================================
+
+class tb_line_history;
+  tb_version versions[$];
+endclass
+
+// Outstanding writes of one line, from submission to B
+class tb_line_owner;
+  int       port;
+  bit [7:0] id;
+  int       count;
+endclass
+
+class tb_ref_model;
+  tb_addr_map     map;
+  tb_line_history image[bit               [29:0]];
+  tb_line_owner   owners[bit              [29:0]];
+  int             last_seen[bit           [39:0]];
+
+  // Class bounds, controller cycles
+  int             age_read                         = 1024;
+  int             age_write                        = 2048;
+  int             urgent_bound                     = 128;
+  bit             urgent_checked                   = 1'b1;
+  int             rfc_cycles                       = 140;
+  bit             urgent_port_en;
+  int             urgent_port;
+  bit             qos_en;
+  int             qos_thresh                       = 11;
+
+  // Results
+  longint         max_read_latency;
+  longint         max_urgent_latency;
+  longint         max_write_latency;
+  int unsigned    urgent_reads;
+  int unsigned    reads_checked;
+  int unsigned    writes_checked;
+  int unsigned    beats_checked;
+  int             coverage[string];
+
+  // Line requests in the order of their address handshakes
+  bit             trace_on;
+  tb_trace_t      trace              [$];
+
+  function new(tb_addr_map map);
+    this.map = map;
+  endfunction
+
+  function void hit(string name, int count = 1);
+    if (coverage.exists(name)) coverage[name] += count;
+    else coverage[name] = count;
+  endfunction
+
+  function void reset();
+    image.delete();
+    owners.delete();
+    last_seen.delete();
+  endfunction
+
+  function bit is_urgent(tb_axi_txn txn);
+    return (urgent_port_en && txn.port == urgent_port) || (qos_en && int'(txn.qos) > qos_thresh);
+  endfunction
+
+  // ===========================================================================
+  // Image access for tests
+  // ===========================================================================
+
+  function bit known(bit [29:0] line);
+    return image.exists(line) && image[line].versions.size() != 0;
+  endfunction
+
+  function tb_version newest(bit [29:0] line);
+    if (!known(line)) return null;
+    return image[line].versions[image[line].versions.size()-1];
+  endfunction
+
+  // Content placed by the backdoor counts as written long ago
+  function void preset(bit [29:0] line, bit [511:0] data, bit [7:0] ue = '0);
+    tb_version version;
+    version          = new();
+    version.data     = data;
+    version.ue       = ue;
+    version.aw_cycle = longint'(tb_log::cycle);
+    version.b_cycle  = longint'(tb_log::cycle);
+    version.port     = -1;
+    if (!image.exists(line)) image[line] = new();
+    image[line].versions.push_back(version);
+  endfunction
+
+  function void forget(bit [29:0] line);
+    image.delete(line);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus side
+  // ===========================================================================
+
+  // A write may not overlap an outstanding write of another port, or of the
+  // same port under another ID, because the order of those is free
+  function bit write_blocked(tb_axi_txn txn);
+    if (txn.decerr) return 1'b0;
+    foreach (txn.segments[s]) begin
+      if (owners.exists(txn.segments[s].line)) begin
+        if (owners[txn.segments[s].line].port != txn.port) return 1'b1;
+        if (owners[txn.segments[s].line].id != txn.id) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void on_submit(tb_axi_txn txn);
+    txn.decerr = !map.in_range(txn.addr);
+    txn.urgent = is_urgent(txn);
+    txn.build_segments();
+    if (!txn.write || txn.decerr) return;
+    foreach (txn.segments[s]) begin
+      if (!owners.exists(txn.segments[s].line)) begin
+        owners[txn.segments[s].line]      = new();
+        owners[txn.segments[s].line].port = txn.port;
+        owners[txn.segments[s].line].id   = txn.id;
+      end
+      owners[txn.segments[s].line].count++;
+    end
+  endfunction
+
+  function void release_owner(tb_axi_txn txn);
+    if (!txn.write || txn.decerr) return;
+    foreach (txn.segments[s]) begin
+      if (owners.exists(txn.segments[s].line)) begin
+        owners[txn.segments[s].line].count--;
+        if (owners[txn.segments[s].line].count <= 0) owners.delete(txn.segments[s].line);
+      end
+    end
+  endfunction
+
+  function void record(tb_axi_txn txn);
+    tb_trace_t entry;
+    if (!trace_on || txn.decerr) return;
+    foreach (txn.segments[s]) begin
+      entry.write = txn.write;
+      entry.where = map.decode(txn.segments[s].line);
+      trace.push_back(entry);
+    end
+  endfunction
+
+  function void on_ar(tb_axi_txn txn);
+    record(txn);
+  endfunction
+
+  // ===========================================================================
+  // Write side
+  // ===========================================================================
+
+  function void on_aw(tb_axi_txn txn);
+    tb_version        base;
+    tb_version        version;
+    bit        [35:0] at;
+    bit        [31:0] strobe;
+    int               half;
+
+    record(txn);
+    if (txn.decerr) return;
+    foreach (txn.segments[s]) begin
+      base    = newest(txn.segments[s].line);
+      version = new();
+      if (base != null) begin
+        version.data = base.data;
+        version.ue   = base.ue;
+      end else if (txn.segments[s].strb != '1) begin
+        tb_log::error($sformatf("partial write to a line of unknown content: %s", txn.text()));
+      end
+
+      for (int beat = txn.segments[s].first; beat <= txn.segments[s].last; beat++) begin
+        at     = txn.beat_addr(beat);
+        half   = int'(at[5]);
+        strobe = txn.wstrb[beat] & txn.lane_mask(beat);
+        for (int lane = 0; lane < 32; lane++)
+        if (strobe[lane]) version.data[256*half+8*lane+:8] = txn.wdata[beat][8*lane+:8];
+      end
+
+      // A partial write over an uncorrectable line is written back poisoned
+      if (txn.segments[s].strb == '1) version.ue = '0;
+      else if (version.ue != 0) version.ue = '1;
+
+      version.aw_cycle = txn.t_addr;
+      version.b_cycle  = -1;
+      version.port     = txn.port;
+      version.uid      = txn.uid;
+      if (!image.exists(txn.segments[s].line)) image[txn.segments[s].line] = new();
+      image[txn.segments[s].line].versions.push_back(version);
+      txn.versions.push_back(version);
+
+      if (txn.segments[s].strb != '1) hit("write partial line");
+      else hit("write full line");
+    end
+  endfunction
+
+  // Responses of a port return in order, so a burst cannot finish before the
+  // one ahead of it. Its bound then runs from that completion with 2n cycles
+  // for its own lines.
+  function longint queued_bound(tb_axi_txn txn, longint bound, longint start);
+    longint behind;
+    if (txn.t_prev < 0) return bound;
+    behind = txn.t_prev - start + 2 * txn.lines();
+    if (behind > bound) hit("bound extended behind an earlier burst");
+    return (behind > bound) ? behind : bound;
+  endfunction
+
+  function void on_b(tb_axi_txn txn, longint latency);
+    bit [1:0] expected;
+    longint bound;
+
+    expected = txn.decerr ? 2'b11 : 2'b00;
+    if (txn.bresp != expected)
+      tb_log::error($sformatf("B response %0d, expected %0d: %s", txn.bresp, expected, txn.text()));
+    foreach (txn.versions[v]) txn.versions[v].b_cycle = txn.t_done;
+    release_owner(txn);
+
+    bound = age_write + 1024 + 2 * txn.lines() +
+        rfc_cycles * longint'(tb_log::refreshes - txn.ref_mark);
+    bound = queued_bound(txn, bound, (txn.t_wlast > txn.t_addr) ? txn.t_wlast : txn.t_addr);
+    if (latency > bound)
+      tb_log::error(
+          $sformatf(
+          "write took %0d cycles from last W to B, bound %0d: %s", latency, bound, txn.text()));
+    if (latency > max_write_latency) max_write_latency = latency;
+    writes_checked++;
+    if (txn.decerr) hit("write decerr");
+  endfunction
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+
+  function bit beats_match(tb_axi_txn txn, tb_segment_t segment, tb_version version,
+                           output string why);
+    bit [35:0] at;
+    int        half;
+    bit        poisoned;
+    for (int beat = segment.first; beat <= segment.last; beat++) begin
+      at       = txn.beat_addr(beat);
+      half     = int'(at[5]);
+      poisoned = |version.ue[4*half+:4];
+      if (poisoned) begin
+        if (txn.rresp[beat] != 2'b10 || txn.ruser[beat] != 1'b1) begin
+          why = $sformatf(
+              "beat %0d resp %0d user %0d, expected SLVERR with poison",
+              beat,
+              txn.rresp[beat],
+              txn.ruser[beat]
+          );
+          return 1'b0;
+        end
+      end else begin
+        if (txn.rresp[beat] != 2'b00 || txn.ruser[beat] != 1'b0) begin
+          why = $sformatf("beat %0d resp %0d user %0d, expected OKAY", beat, txn.rresp[beat],
+                          txn.ruser[beat]);
+          return 1'b0;
+        end
+        if (txn.rdata[beat] != version.data[256*half+:256]) begin
+          why = $sformatf("beat %0d data %h, expected %h", beat, txn.rdata[beat],
+                          version.data[256*half+:256]);
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Versions around the failing window, and which of them the beats match
+  function void dump_history(tb_axi_txn txn, tb_segment_t segment, tb_line_history history, int lo);
+    string why;
+    $display("       read AR %0d, beats %0d to %0d at %0d to %0d", txn.t_addr, segment.first,
+             segment.last, txn.rcycle[segment.first], txn.rcycle[segment.last]);
+    for (int k = (lo > 6 ? lo - 6 : 0); k < history.versions.size(); k++) begin
+      $display("       version %0d: write #%0d port %0d AW %0d B %0d ue %h %s", k,
+               history.versions[k].uid, history.versions[k].port, history.versions[k].aw_cycle,
+               history.versions[k].b_cycle, history.versions[k].ue, beats_match(
+               txn, segment, history.versions[k], why) ? "matches" : "");
+    end
+  endfunction
+
+  function void check_segment(tb_axi_txn txn, tb_segment_t segment);
+    tb_line_history        history;
+    bit             [39:0] key;
+    int                    lo;
+    int                    hi;
+    int                    found;
+    longint                seen_by;
+    string                 why;
+    string                 first_why;
+
+    if (!known(segment.line)) begin
+      tb_log::error(
+          $sformatf(
+          "read of a line with no known content, %s: %s", map.text(segment.line), txn.text()));
+      return;
+    end
+    history = image[segment.line];
+    seen_by = txn.rcycle[segment.last];
+
+    lo      = 0;
+    hi      = -1;
+    foreach (history.versions[k]) begin
+      if (history.versions[k].b_cycle >= 0 && history.versions[k].b_cycle < txn.t_addr) lo = k;
+      if (history.versions[k].aw_cycle <= seen_by) hi = k;
+    end
+    key = {txn.port[1:0], txn.id, segment.line};
+    if (last_seen.exists(key) && last_seen[key] > lo) lo = last_seen[key];
+
+    found = -1;
+    for (int k = lo; k <= hi && found < 0; k++) begin
+      if (beats_match(txn, segment, history.versions[k], why)) found = k;
+      else if (k == hi) first_why = why;
+    end
+
+    if (found < 0) begin
+      tb_log::error($sformatf(
+                    "read returned no permitted version of %s, window %0d to %0d of %0d: %s (%s)",
+                    map.text(
+                        segment.line
+                    ),
+                    lo,
+                    hi,
+                    history.versions.size(),
+                    txn.text(),
+                    first_why
+                    ));
+      if (tb_log::errors <= 4) dump_history(txn, segment, history, lo);
+      return;
+    end
+    last_seen[key] = found;
+    if (found < history.versions.size() - 1) hit("read saw an older version");
+    if (found > 0 && history.versions[found].b_cycle < 0) hit("read saw a write before its B");
+    beats_checked += segment.last - segment.first + 1;
+  endfunction
+
+  function void on_read_done(tb_axi_txn txn, longint latency);
+    longint bound;
+
+    if (txn.decerr) begin
+      foreach (txn.rresp[beat]) begin
+        if (txn.rresp[beat] != 2'b11 || txn.rdata[beat] != '0)
+          tb_log::error($sformatf(
+                        "beat %0d resp %0d, expected DECERR with zero data: %s",
+                        beat,
+                        txn.rresp[beat],
+                        txn.text()
+                        ));
+      end
+      hit("read decerr");
+    end else if (txn.check_data) begin
+      foreach (txn.segments[s]) check_segment(txn, txn.segments[s]);
+    end
+
+    if (txn.urgent && txn.lines() == 1 && urgent_checked) bound = urgent_bound;
+    else bound = age_read + 1024 + 2 * txn.lines();
+    bound += rfc_cycles * longint'(tb_log::refreshes - txn.ref_mark);
+    bound = queued_bound(txn, bound, txn.t_addr);
+    if (latency > bound)
+      tb_log::error(
+          $sformatf(
+          "read took %0d cycles from AR to last R, bound %0d: %s", latency, bound, txn.text()));
+    if (latency > max_read_latency) max_read_latency = latency;
+    if (txn.urgent && txn.lines() == 1) begin
+      urgent_reads++;
+      if (latency > max_urgent_latency) max_urgent_latency = latency;
+    end
+    reads_checked++;
+  endfunction
+
+  function void note_burst(tb_axi_txn txn);
+    string direction;
+    direction = txn.write ? "write" : "read";
+    hit($sformatf("%s %s", direction, txn.burst.name()));
+    if (txn.size != 5) hit($sformatf("%s narrow", direction));
+    if (txn.addr % (1 << txn.size) != 0) hit($sformatf("%s unaligned", direction));
+    if (txn.len == 256) hit($sformatf("%s len 256", direction));
+    if (txn.burst == BurstWrap) hit($sformatf("%s wrap %0d", direction, txn.len));
+    if (txn.lock) hit($sformatf("%s exclusive", direction));
+    if (txn.lines() > 1) hit($sformatf("%s several lines", direction));
+  endfunction
+
+  function void print_cover();
+    foreach (coverage[name]) $display("COVER  %-32s %0d", name, coverage[name]);
+  endfunction
+endclass

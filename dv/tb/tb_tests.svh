@@ -1,0 +1,429 @@
+// =============================================================================
+// tb_tests.svh : test sequences, included in tb_top
+// =============================================================================
+
+// =============================================================================
+// Common steps
+// =============================================================================
+
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+function automatic void finish_test();
+  int model_errors;
+  bit pass;
+  if (finished) return;
+  finished = 1'b1;
+
+  foreach (master[p]) begin
+    if (!master[p].idle())
+      tb_log::error($sformatf(
+                    "port %0d: %0d reads and %0d writes never completed",
+                    p,
+                    master[p].reads_open,
+                    master[p].writes_open
+                    ));
+  end
+  model_errors = u_phy.error_count();
+  if (model_errors != 0) tb_log::error($sformatf("%0d device or PHY model errors", model_errors));
+
+  $display("RESULT reads %0d writes %0d beats checked %0d", model.reads_checked,
+           model.writes_checked, model.beats_checked);
+  $display("RESULT max read latency %0d, max write latency %0d cycles", model.max_read_latency,
+           model.max_write_latency);
+  if (model.urgent_reads != 0)
+    $display(
+        "RESULT max urgent read latency %0d cycles over %0d reads",
+        model.max_urgent_latency,
+        model.urgent_reads
+    );
+  model.print_cover();
+  u_phy.report();
+
+  pass = (tb_log::errors == 0);
+  $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
+  $finish;
+endfunction
+
+// =============================================================================
+// Registers
+// =============================================================================
+
+task automatic reg_access(tb_apb_op op, bit expect_error);
+  apb.access(op);
+  if (op.slverr != expect_error)
+    tb_log::error($sformatf(
+                  "APB %s %h: pslverr %0d, expected %0d",
+                  op.write ? "write" : "read",
+                  op.addr,
+                  op.slverr,
+                  expect_error
+                  ));
+endtask
+
+task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit expect_error = 1'b0);
+  tb_apb_op op;
+  op       = new();
+  op.write = 1'b1;
+  op.addr  = addr;
+  op.wdata = data;
+  reg_access(op, expect_error);
+endtask
+
+task automatic reg_read_at(bit [11:0] addr, output bit [31:0] data, output longint when,
+                           input bit expect_error = 1'b0);
+  tb_apb_op op;
+  op      = new();
+  op.addr = addr;
+  reg_access(op, expect_error);
+  data = op.rdata;
+  when = op.t_access;
+endtask
+
+task automatic reg_read(bit [11:0] addr, output bit [31:0] data, input bit expect_error = 1'b0);
+  longint when;
+  reg_read_at(addr, data, when, expect_error);
+endtask
+
+task automatic reg_expect(bit [11:0] addr, bit [31:0] expected, string what);
+  bit [31:0] data;
+  reg_read(addr, data);
+  if (data != expected)
+    tb_log::error($sformatf("%s: register %h reads %h, expected %h", what, addr, data, expected));
+endtask
+
+task automatic read_event(tb_evt_e kind, output bit [31:0] count);
+  reg_read(12'(RegEvt0 + 4 * int'(kind)), count);
+endtask
+
+// =============================================================================
+// Configuration and initialization
+// =============================================================================
+
+function automatic void set_config(tb_dram_cfg_t cfg, tb_ctrl_t settings);
+  string problem;
+  cfg.init_reset_ck = settings.reset_low * 64;
+  cfg.init_cke_ck   = settings.cke_wait * 64;
+  dram_cfg          = cfg;
+  ctrl              = settings;
+  problem           = cfg_problem(cfg);
+  if (problem != "") tb_log::error($sformatf("configuration: %s", problem));
+
+  map.two_ranks = (cfg.two_ranks != 0);
+  map.row_bits = cfg.row_bits;
+  map.bank_hash = (settings.bank_hash != 0);
+  model.age_read = settings.age_read;
+  model.age_write = settings.age_write;
+  model.urgent_port_en = (settings.urgent_port_en != 0);
+  model.urgent_port = settings.urgent_port;
+  model.qos_en = (settings.qos_en != 0);
+  model.qos_thresh = settings.qos_thresh;
+  model.rfc_cycles = (rfc(cfg) + 3) / 4;
+  model.urgent_checked = (cfg.tck_ps == 625 && settings.age_urgent == 32 &&
+                          settings.age_read == 1024 && settings.age_write == 2048);
+endfunction
+
+// ACT and PRE take the phases left free by the two CAS phases
+function automatic void free_phases(ref tb_dram_cfg_t cfg);
+  int free[$];
+  for (int p = 0; p < 4; p++) if (p != cfg.rd_phase && p != cfg.wr_phase) free.push_back(p);
+  cfg.act_phase = free[0];
+  cfg.pre_phase = free[1];
+endfunction
+
+task automatic reset_dut(int cycles = 8);
+  @(posedge clk);
+  #(Settle);
+  rst_n = 1'b0;
+  repeat (cycles) @(posedge clk);
+  #(Settle);
+  rst_n = 1'b1;
+endtask
+
+task automatic program_and_init(tb_dram_cfg_t cfg, tb_ctrl_t settings);
+  tb_reg_t        regs        [$];
+  bit      [31:0] data;
+  longint         when;
+  longint         not_done_at;
+  int             polls;
+
+  set_config(cfg, settings);
+  reg_image(dram_cfg, ctrl, regs);
+  foreach (regs[i]) reg_write(regs[i].offset, regs[i].value);
+  foreach (regs[i]) reg_expect(regs[i].offset, regs[i].value, "read back");
+
+  reg_write(RegCtrl, 32'h1);
+  not_done_at = longint'(tb_log::cycle);
+  polls       = 0;
+  data        = '0;
+  while (!data[1] && polls < 4000) begin
+    reg_read_at(RegStatus, data, when);
+    if (!data[1]) not_done_at = when;
+    polls++;
+    if (!data[1]) wait_cycles(8);
+  end
+  if (!data[1]) begin
+    tb_log::error("STATUS.init_done never set");
+    finish_test();
+  end
+  foreach (master[p]) begin
+    if (master[p].first_ready >= 0 && master[p].first_ready <= not_done_at)
+      tb_log::error($sformatf(
+                    "port %0d: ready high in cycle %0d, before init was done (%0d)",
+                    p,
+                    master[p].first_ready,
+                    not_done_at
+                    ));
+  end
+  tb_log::info($sformatf("init done, STATUS %h", data));
+endtask
+
+task automatic start(tb_dram_cfg_t cfg, tb_ctrl_t settings);
+  set_config(cfg, settings);
+  reset_dut();
+  wait_cycles(2);
+  program_and_init(cfg, settings);
+endtask
+
+// =============================================================================
+// Transactions
+// =============================================================================
+
+function automatic tb_axi_txn line_txn(bit write, bit [29:0] line, bit [511:0] data = '0,
+                                       bit [63:0] strb = '1, bit [7:0] id = 8'h0);
+  tb_axi_txn txn;
+  txn       = new();
+  txn.write = write;
+  txn.id    = id;
+  txn.addr  = {line, 6'h0};
+  txn.len   = 2;
+  txn.size  = 3'd5;
+  txn.burst = BurstIncr;
+  if (write) begin
+    txn.wdata.push_back(data[255:0]);
+    txn.wdata.push_back(data[511:256]);
+    txn.wstrb.push_back(strb[31:0]);
+    txn.wstrb.push_back(strb[63:32]);
+  end
+  return txn;
+endfunction
+
+function automatic tb_axi_txn burst_txn(bit write, bit [35:0] addr, int len, int size,
+                                        tb_burst_e burst, bit partial = 1'b0);
+  tb_axi_txn txn;
+  bit [31:0] strobe;
+  txn       = new();
+  txn.write = write;
+  txn.id    = 8'(rng.below(4));
+  txn.addr  = addr;
+  txn.len   = len;
+  txn.size  = 3'(size);
+  txn.burst = burst;
+  txn.qos   = 4'(rng.below(16));
+  if (write) begin
+    for (int beat = 0; beat < len; beat++) begin
+      txn.wdata.push_back(rng.bits256());
+      strobe = txn.lane_mask(beat);
+      if (partial) strobe &= 32'(rng.next());
+      txn.wstrb.push_back(strobe);
+    end
+  end
+  return txn;
+endfunction
+
+task automatic wait_txn(tb_axi_txn txn);
+  while (!txn.done && !txn.dropped) @(posedge clk);
+endtask
+
+task automatic run_txn(int port, tb_axi_txn txn);
+  master[port].submit(txn);
+  wait_txn(txn);
+endtask
+
+task automatic wait_idle();
+  while (busy()) @(posedge clk);
+endtask
+
+// Waits until the DFI has carried no command for a while
+task automatic wait_quiet(int quiet = 200, int limit = 200000);
+  longint last;
+  int     still;
+  int     waited;
+  last   = -1;
+  still  = 0;
+  waited = 0;
+  while (still < quiet && waited < limit) begin
+    @(posedge clk);
+    if (u_mon.command_total() == last) still++;
+    else still = 0;
+    last = u_mon.command_total();
+    waited++;
+  end
+  if (still < quiet) tb_log::error("DFI never became quiet");
+endtask
+
+// =============================================================================
+// Memory pools and backdoor
+// =============================================================================
+
+function automatic bit [29:0] random_page();
+  longint unsigned capacity;
+  capacity = map.capacity_lines();
+  return 30'((rng.next() & 64'h7FFF_FFFF_FFFF_FFFF) % capacity) & ~30'h3F;
+endfunction
+
+function automatic void pick_pages(int count, ref bit [29:0] pages[$]);
+  bit [29:0] page;
+  bit        seen;
+  while (pages.size() < count) begin
+    page = random_page();
+    seen = 1'b0;
+    foreach (pages[i]) if (pages[i] == page) seen = 1'b1;
+    if (!seen) pages.push_back(page);
+  end
+endfunction
+
+// Same banks, another row, also under the bank hash
+function automatic bit [29:0] next_row_page(bit [29:0] page);
+  bit [29:0] step;
+  step = 30'd16 << (map.two_ranks ? 12 : 11);
+  return (longint'(page) + longint'(step) < map.capacity_lines()) ? page + step : page - step;
+endfunction
+
+task automatic fill_pages(bit [29:0] pages[$], int max_open = 8);
+  tb_axi_txn txn;
+  int        port;
+  port = 0;
+  foreach (pages[i]) begin
+    for (int chunk = 0; chunk < 8; chunk++) begin
+      txn = burst_txn(1'b1, {pages[i] + 30'(8 * chunk), 6'h0}, 16, 5, BurstIncr);
+      while (master[port].outstanding() >= max_open) @(posedge clk);
+      master[port].submit(txn);
+      port = (port + 1) % NumPorts;
+    end
+  end
+  wait_idle();
+endtask
+
+function automatic tb_line_t backdoor_read(bit [29:0] line);
+  tb_daddr_t where;
+  where = map.decode(line);
+  return u_phy.read_line(where.rank, where.bg, where.ba, where.row, 8 * where.col);
+endfunction
+
+function automatic void backdoor_flip(bit [29:0] line, int beat, int bit_index);
+  tb_daddr_t where;
+  where = map.decode(line);
+  u_phy.inject_bit_error(where.rank, where.bg, where.ba, where.row, 8 * where.col, beat, bit_index);
+endfunction
+
+// Polls the device until it holds the newest version of the line
+task automatic wait_in_dram(bit [29:0] line, int limit = 20000);
+  tb_version         version;
+  bit        [575:0] expected;
+  int                waited;
+  version = model.newest(line);
+  if (version == null) begin
+    tb_log::error($sformatf("no known content for %s", map.text(line)));
+    return;
+  end
+  expected = tb_ecc::encode_line(version.data, version.ue == 8'hFF);
+  waited   = 0;
+  while (576'(backdoor_read(
+      line
+  )) != expected && waited < limit) begin
+    wait_cycles(8);
+    waited += 8;
+  end
+  if (576'(backdoor_read(line)) != expected)
+    tb_log::error(
+        $sformatf(
+        "device holds %h for %s, expected %h", backdoor_read(line), map.text(line), expected));
+endtask
+
+// =============================================================================
+// Random traffic
+// =============================================================================
+
+task automatic run_random(bit [NumPorts-1:0] ports, int bursts, int max_open);
+  int        left  [NumPorts];
+  int        total;
+  tb_axi_txn txn;
+  foreach (left[p]) left[p] = ports[p] ? bursts : 0;
+  total = ports == 0 ? 0 : 1;
+  while (total > 0) begin
+    total = 0;
+    foreach (master[p]) begin
+      if (left[p] > 0 && master[p].outstanding() < max_open) begin
+        txn = traffic.make(p);
+        if (txn != null) begin
+          master[p].submit(txn);
+          left[p]--;
+        end
+      end
+      total += left[p];
+    end
+    @(posedge clk);
+  end
+  wait_idle();
+endtask
+
+task automatic random_pace(int max_gap, int min_ready);
+  foreach (master[p]) master[p].set_pace(rng.range(0, max_gap), rng.range(min_ready, 100));
+endtask
+
+// The first five counters must agree with the commands seen on the DFI since
+// the last reset, auto-precharges counted as PRE
+task automatic report_events();
+  bit [31:0] count;
+  longint seen[5];
+  string names[8] = '{"RD CAS", "WR CAS", "ACT", "PRE", "REF", "forward", "RMW read", "urgent CAS"};
+  wait_quiet(100);
+  seen[0] = u_mon.counts[CmdRd] + u_mon.counts[CmdRda];
+  seen[1] = u_mon.counts[CmdWr] + u_mon.counts[CmdWra];
+  seen[2] = u_mon.counts[CmdAct];
+  seen[3] = u_mon.counts[CmdPre] + u_mon.counts[CmdPrea] + u_mon.counts[CmdRda] +
+      u_mon.counts[CmdWra];
+  seen[4] = u_mon.counts[CmdRef];
+  for (int k = 0; k < 8; k++) begin
+    read_event(tb_evt_e'(k), count);
+    $display("RESULT EVT%0d %-10s %0d", k, names[k], count);
+    if (k < 5 && count != 32'(seen[k]))
+      tb_log::error($sformatf(
+                    "EVT%0d (%s) reads %0d, the DFI carried %0d", k, names[k], count, seen[k]));
+  end
+endtask
+
+// =============================================================================
+// Test selection
+// =============================================================================
+
+`include "tb_tests_basic.svh"
+`include "tb_tests_order.svh"
+`include "tb_tests_error.svh"
+`include "tb_tests_perf.svh"
+
+task automatic run_test(string name);
+  case (name)
+    "smoke":          test_smoke();
+    "idle_latency":   test_idle_latency();
+    "rand_1port":     test_random(4'b0001, 1000);
+    "rand_4port":     test_random(4'b1111, 500);
+    "bursts":         test_bursts();
+    "same_line_race": test_same_line_race();
+    "r1_chain":       test_r1_chain();
+    "r4_fwd_stream":  test_r4_fwd_stream();
+    "r5_retire":      test_r5_retire();
+    "reset_mid":      test_reset_mid();
+    "tccd_l_3200":    test_tccd_l(1'b0);
+    "tccd_l_1600":    test_tccd_l(1'b1);
+    "ecc_ce":         test_ecc_ce();
+    "ecc_ue":         test_ecc_ue();
+    "seq_bw":         test_seq_bw();
+    "urgent_bound":   test_urgent_bound();
+    "rand_bw":        test_rand_bw();
+    "tb_selfcheck":   test_tb_selfcheck();
+    default:          tb_log::error($sformatf("unknown test %s", name));
+  endcase
+endtask

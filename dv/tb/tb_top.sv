@@ -1,0 +1,251 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of the controller
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_top;
+  import opd_pkg::*;
+  import tb_dram_pkg::*;
+  import tb_pkg::*;
+
+  localparam int ClkPeriod = 2500;
+  localparam int Settle = 200;
+
+  // ===========================================================================
+  // Clock and reset
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(ClkPeriod / 2) clk = ~clk;
+
+  // Reset falls after time 0, so that the asynchronous reset sees an edge
+  initial #1 rst_n = 1'b0;
+
+  always @(posedge clk) tb_log::cycle++;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  opd_axi_req_t [ NumPorts-1:0]               axi_req;
+  opd_axi_rsp_t [ NumPorts-1:0]               axi_rsp;
+  opd_apb_req_t                               apb_req;
+  opd_apb_rsp_t                               apb_rsp;
+
+  logic         [DfiPhases-1:0][DfiAddrW-1:0] dfi_address;
+  logic         [DfiPhases-1:0][     BgW-1:0] dfi_bg;
+  logic         [DfiPhases-1:0][     BaW-1:0] dfi_ba;
+  logic         [DfiPhases-1:0]               dfi_act_n;
+  logic         [DfiPhases-1:0][MaxRanks-1:0] dfi_cs_n;
+  logic         [DfiPhases-1:0][MaxRanks-1:0] dfi_cke;
+  logic         [DfiPhases-1:0][MaxRanks-1:0] dfi_odt;
+  logic         [DfiPhases-1:0]               dfi_reset_n;
+  logic         [DfiPhases-1:0]               dfi_parity_in;
+  logic         [DfiPhases-1:0]               dfi_alert_n;
+  logic         [DfiPhases-1:0]               dfi_wrdata_en;
+  logic         [DfiPhases-1:0][DfiDataW-1:0] dfi_wrdata;
+  logic         [DfiPhases-1:0][ DfiDbiW-1:0] dfi_wrdata_dbi_n;
+  logic         [DfiPhases-1:0]               dfi_rddata_en;
+  logic         [DfiPhases-1:0]               dfi_rddata_valid;
+  logic         [DfiPhases-1:0][DfiDataW-1:0] dfi_rddata;
+  logic         [DfiPhases-1:0][ DfiDbiW-1:0] dfi_rddata_dbi_n;
+  logic                                       dfi_init_start;
+  logic                                       dfi_init_complete;
+  logic                                       dfi_ctrlupd_req;
+  logic                                       dfi_ctrlupd_ack;
+  logic                                       dfi_phyupd_req;
+  logic         [          1:0]               dfi_phyupd_type;
+  logic                                       dfi_phyupd_ack;
+  logic                                       dfi_lp_ctrl_req;
+  logic         [          3:0]               dfi_lp_ctrl_wakeup;
+  logic                                       dfi_lp_ctrl_ack;
+  logic                                       irq;
+
+  tb_dram_cfg_t                               dram_cfg;
+
+  opd_top u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .axi_req_i           (axi_req),
+      .axi_rsp_o           (axi_rsp),
+      .apb_req_i           (apb_req),
+      .apb_rsp_o           (apb_rsp),
+      .dfi_address_o       (dfi_address),
+      .dfi_bg_o            (dfi_bg),
+      .dfi_ba_o            (dfi_ba),
+      .dfi_act_n_o         (dfi_act_n),
+      .dfi_cs_n_o          (dfi_cs_n),
+      .dfi_cke_o           (dfi_cke),
+      .dfi_odt_o           (dfi_odt),
+      .dfi_reset_n_o       (dfi_reset_n),
+      .dfi_parity_in_o     (dfi_parity_in),
+      .dfi_alert_n_i       (dfi_alert_n),
+      .dfi_wrdata_en_o     (dfi_wrdata_en),
+      .dfi_wrdata_o        (dfi_wrdata),
+      .dfi_wrdata_dbi_n_o  (dfi_wrdata_dbi_n),
+      .dfi_rddata_en_o     (dfi_rddata_en),
+      .dfi_rddata_valid_i  (dfi_rddata_valid),
+      .dfi_rddata_i        (dfi_rddata),
+      .dfi_rddata_dbi_n_i  (dfi_rddata_dbi_n),
+      .dfi_init_start_o    (dfi_init_start),
+      .dfi_init_complete_i (dfi_init_complete),
+      .dfi_ctrlupd_req_o   (dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack_i   (dfi_ctrlupd_ack),
+      .dfi_phyupd_req_i    (dfi_phyupd_req),
+      .dfi_phyupd_type_i   (dfi_phyupd_type),
+      .dfi_phyupd_ack_o    (dfi_phyupd_ack),
+      .dfi_lp_ctrl_req_o   (dfi_lp_ctrl_req),
+      .dfi_lp_ctrl_wakeup_o(dfi_lp_ctrl_wakeup),
+      .dfi_lp_ctrl_ack_i   (dfi_lp_ctrl_ack),
+      .irq_o               (irq)
+  );
+
+  // ===========================================================================
+  // PHY and devices
+  // ===========================================================================
+
+  tb_dfi_phy u_phy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (dram_cfg),
+      .dfi_address       (dfi_address),
+      .dfi_bg            (dfi_bg),
+      .dfi_ba            (dfi_ba),
+      .dfi_act_n         (dfi_act_n),
+      .dfi_cs_n          (dfi_cs_n),
+      .dfi_cke           (dfi_cke),
+      .dfi_odt           (dfi_odt),
+      .dfi_reset_n       (dfi_reset_n),
+      .dfi_parity_in     (dfi_parity_in),
+      .dfi_alert_n       (dfi_alert_n),
+      .dfi_wrdata_en     (dfi_wrdata_en),
+      .dfi_wrdata        (dfi_wrdata),
+      .dfi_wrdata_dbi_n  (dfi_wrdata_dbi_n),
+      .dfi_rddata_en     (dfi_rddata_en),
+      .dfi_rddata_valid  (dfi_rddata_valid),
+      .dfi_rddata        (dfi_rddata),
+      .dfi_rddata_dbi_n  (dfi_rddata_dbi_n),
+      .dfi_init_start    (dfi_init_start),
+      .dfi_init_complete (dfi_init_complete),
+      .dfi_ctrlupd_req   (dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
+      .dfi_phyupd_req    (dfi_phyupd_req),
+      .dfi_phyupd_type   (dfi_phyupd_type),
+      .dfi_phyupd_ack    (dfi_phyupd_ack),
+      .dfi_lp_ctrl_req   (dfi_lp_ctrl_req),
+      .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
+      .dfi_lp_ctrl_ack   (dfi_lp_ctrl_ack)
+  );
+
+  tb_dfi_monitor u_mon (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dfi_address     (dfi_address),
+      .dfi_bg          (dfi_bg),
+      .dfi_ba          (dfi_ba),
+      .dfi_act_n       (dfi_act_n),
+      .dfi_cs_n        (dfi_cs_n),
+      .dfi_cke         (dfi_cke),
+      .dfi_wrdata_en   (dfi_wrdata_en),
+      .dfi_rddata_en   (dfi_rddata_en),
+      .dfi_rddata_valid(dfi_rddata_valid)
+  );
+
+  // ===========================================================================
+  // Bus interfaces
+  // ===========================================================================
+
+  virtual tb_axi_if axi_vif [NumPorts];
+  virtual tb_apb_if apb_vif;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_axi
+    tb_axi_if u_if (
+        .clk_i (clk),
+        .rst_ni(rst_n)
+    );
+    assign axi_req[p] = u_if.req;
+    assign u_if.rsp   = axi_rsp[p];
+    initial axi_vif[p] = u_if;
+  end
+
+  tb_apb_if u_apb_if (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+  assign apb_req      = u_apb_if.req;
+  assign u_apb_if.rsp = apb_rsp;
+  initial apb_vif = u_apb_if;
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  tb_addr_map   map;
+  tb_ref_model  model;
+  tb_axi_master master                 [NumPorts];
+  tb_apb_master apb;
+  tb_traffic    traffic;
+  tb_rng        rng;
+  tb_ctrl_t     ctrl;
+  string        test_name;
+  int unsigned  seed;
+  longint       watchdog_limit = 20000;
+  longint       max_cycles = 3_000_000;
+  bit           env_ready;
+  bit           finished;
+
+  function automatic bit busy();
+    foreach (master[p]) if (!master[p].idle()) return 1'b1;
+    return apb.current != null || apb.queue.size() != 0;
+  endfunction
+
+  // One step per cycle: drive at the falling edge, sample once settled
+  initial begin
+    wait (env_ready);
+    forever begin
+      @(negedge clk);
+      foreach (master[p]) master[p].drive();
+      apb.drive();
+      #(Settle);
+      foreach (master[p]) master[p].sample();
+      apb.sample();
+      if (!busy()) tb_log::note_progress();
+      if (!finished && tb_log::cycle - tb_log::progress > watchdog_limit) begin
+        tb_log::error($sformatf("watchdog: no progress for %0d cycles", watchdog_limit));
+        finish_test();
+      end
+      if (!finished && tb_log::cycle > max_cycles) begin
+        tb_log::error($sformatf("test ran past %0d cycles", max_cycles));
+        finish_test();
+      end
+    end
+  end
+
+  `include "tb_tests.svh"
+
+  initial begin : main
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+
+    dram_cfg = ddr4_3200();
+    ctrl     = ctrl_defaults();
+    rng      = new(64'(seed) * 64'd7919);
+    map      = new();
+    model    = new(map);
+    traffic  = new(64'(seed) * 64'd104729 + 64'd3, model);
+    apb      = new(apb_vif);
+    foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
+    tb_ecc::init();
+    env_ready = 1'b1;
+
+    $display("TEST %s seed %0d", test_name, seed);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule
