@@ -519,6 +519,195 @@ package opd_pkg;
   // Queue and scheduler internal types
   // ===========================================================================
 
+  // Candidate groups of the first pick stage, one per rank and bank group
+  localparam int unsigned NumGroups  = MaxRanks * NumBg;
+  localparam int unsigned GroupW     = RankW + BgW;
+  localparam int unsigned AgeKeyW    = 10;
+  localparam int unsigned PinW       = QIdxW + 1;
+  localparam int unsigned DrainW     = 7;
+  localparam int unsigned DataWaitW  = 7;
+
+  // Scheduling priority, aged above urgent
+  typedef enum logic [1:0] {
+    PrioNormal     = 2'd0,
+    PrioUrgent     = 2'd1,
+    PrioAged       = 2'd2,
+    PrioAgedUrgent = 2'd3
+  } opd_prio_e;
+
+  // Threshold that ages an entry
+  typedef enum logic [1:0] {
+    AgeClsUrgent = 2'd0,
+    AgeClsRead   = 2'd1,
+    AgeClsWrite  = 2'd2,
+    AgeClsScrub  = 2'd3
+  } opd_age_cls_e;
+
+  // Queue operation of the CAS slot in the current pick
+  typedef enum logic [2:0] {
+    QopNone  = 3'd0,
+    QopRead  = 3'd1,
+    QopFwd   = 3'd2,
+    QopRmw   = 3'd3,
+    QopWrite = 3'd4
+  } opd_qop_e;
+
+  // First-stage candidate. idx is the entry in its own queue, widx the
+  // write entry a forward reads. fresh marks a read written in the previous
+  // cycle whose CAM result arrives with the candidate.
+  typedef struct packed {
+    logic               valid;
+    logic               fresh;
+    logic               rmw;
+    logic               scrub;
+    opd_prio_e          prio;
+    logic [AgeKeyW-1:0] age;
+    logic [QIdxW-1:0]   idx;
+    logic [QIdxW-1:0]   widx;
+    logic [PortW-1:0]   port;
+    logic [RobIdxW-1:0] slot;
+    opd_daddr_t         daddr;
+  } opd_qcand_t;
+
+  typedef opd_qcand_t [MaxRanks-1:0][NumBg-1:0] opd_qcand_grp_t;
+
+  typedef struct packed {
+    // Registered candidates
+    opd_qcand_grp_t      rd_cas;
+    opd_qcand_grp_t      rd_miss;
+    opd_qcand_grp_t      rmw_cas;
+    opd_qcand_grp_t      wr_cas;
+    opd_qcand_grp_t      wq_miss;
+    opd_qcand_t          fwd;
+    // CAM hazard of the fresh read, combinational
+    logic                cancel;
+    // Queue summary
+    logic                rd_any;
+    opd_prio_e           rd_prio;
+    logic                wr_any;
+    opd_prio_e           wr_prio;
+    logic [QIdxW:0]      wr_pending;
+    logic [NumBanks-1:0] urgent_bank;
+    logic [MaxRanks-1:0] urgent_act;
+    logic [MaxRanks-1:0] urgent_rd;
+    logic [NumBanks-1:0] hit_rd;
+    logic [NumBanks-1:0] hit_wr;
+    logic [NumBanks-1:0] hit_aged;
+    logic [NumBanks-1:0] hit_shared;
+    logic [NumBanks-1:0] hit_any;
+  } opd_sched_cand_t;
+
+  typedef struct packed {
+    opd_qop_e         op;
+    logic [QIdxW-1:0] rq_idx;
+    logic [QIdxW-1:0] wq_idx;
+    logic             write_mode;
+  } opd_sched_ctl_t;
+
+  // Same 64-byte line
+  function automatic logic same_line(opd_daddr_t a, opd_daddr_t b);
+    return a == b;
+  endfunction
+
+  // Row-hit bit of a queued entry after the commands of one pick. The CAS tag
+  // and the maintenance opcode are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic row_hit_next(opd_daddr_t entry, logic hit, opd_bundle_t pick);
+    logic [BankW-1:0] bank;
+    logic             next;
+    bank = bank_index(entry);
+    next = hit;
+    if (pick.cas.valid && pick.cas.ap && (pick.cas.kind != CasFwd) &&
+        (bank_index(pick.cas.daddr) == bank)) begin
+      next = 1'b0;
+    end
+    if ((pick.mc.cmd == McPre) && ({pick.mc.rank, pick.mc.bg, pick.mc.ba} == bank)) begin
+      next = 1'b0;
+    end
+    if ((pick.mc.cmd == McPrea) && (pick.mc.rank == entry.rank)) begin
+      next = 1'b0;
+    end
+    if (pick.act.valid && (bank_index(pick.act.daddr) == bank)) begin
+      next = (pick.act.daddr.row == entry.row);
+    end
+    return next;
+  endfunction
+
+  // ACT or PRE to the bank of an entry in one pick
+  function automatic logic bank_touched(opd_daddr_t entry, opd_bundle_t pick);
+    logic [BankW-1:0] bank;
+    bank = bank_index(entry);
+    return (pick.act.valid && (bank_index(pick.act.daddr) == bank)) ||
+           ((pick.mc.cmd == McPre) && ({pick.mc.rank, pick.mc.bg, pick.mc.ba} == bank)) ||
+           ((pick.mc.cmd == McPrea) && (pick.mc.rank == entry.rank));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Two or more bits set, as a balanced tree
+  function automatic logic two_or_more(logic [RdqDepth-1:0] vec);
+    logic [RdqDepth-1:0] any;
+    logic [RdqDepth-1:0] two;
+    any = vec;
+    two = '0;
+    for (int width = RdqDepth / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        two[k] = two[2*k] || two[2*k+1] || (any[2*k] && any[2*k+1]);
+        any[k] = any[2*k] || any[2*k+1];
+      end
+    end
+    return two[0];
+  endfunction
+
+  // Lowest clear bit, as eight groups of eight to keep the encoder shallow
+  function automatic logic [QIdxW-1:0] first_free(logic [RdqDepth-1:0] used);
+    logic [7:0]      group_free;
+    logic [7:0][2:0] low;
+    logic [2:0]      group;
+    group_free = '0;
+    low        = '0;
+    group      = '0;
+    for (int g = 0; g < 8; g++) begin
+      group_free[g] = ~&used[g*8+:8];
+      for (int k = 7; k >= 0; k--) begin
+        if (!used[g*8+k]) begin
+          low[g] = 3'(k);
+        end
+      end
+    end
+    for (int g = 7; g >= 0; g--) begin
+      if (group_free[g]) begin
+        group = 3'(g);
+      end
+    end
+    return {group, low[group]};
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [QIdxW-1:0] onehot_index(logic [RdqDepth-1:0] vec);
+    logic [QIdxW-1:0]    idx;
+    logic [RdqDepth-1:0] mask;
+    for (int b = 0; b < QIdxW; b++) begin
+      for (int k = 0; k < RdqDepth; k++) begin
+        mask[k] = k[b];
+      end
+      idx[b] = |(vec & mask);
+    end
+    return idx;
+  endfunction
+
+  // Highest priority present in a set of entries
+  function automatic opd_prio_e max_prio(logic [RdqDepth-1:0] elig, logic [RdqDepth-1:0] aged,
+                                         logic [RdqDepth-1:0] urgent);
+    if (|(elig & aged & urgent)) begin
+      return PrioAgedUrgent;
+    end else if (|(elig & aged)) begin
+      return PrioAged;
+    end else if (|(elig & urgent)) begin
+      return PrioUrgent;
+    end
+    return PrioNormal;
+  endfunction
+
   // ===========================================================================
   // Functions
   // ===========================================================================

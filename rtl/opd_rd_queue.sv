@@ -1,0 +1,608 @@
+// =============================================================================
+// opd_rd_queue.sv : read queue entries and read candidates
+// =============================================================================
+
+module opd_rd_queue
+  import opd_pkg::*;
+(
+    input logic clk_i,
+    // The assertions use the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Aging thresholds indexed by opd_age_cls_e
+    input logic [3:0][AgeW-1:0] age_thr_i,
+    input logic [3:0]           urgent_first_i,
+
+    // Insertion
+    input  logic                  ins_valid_i,
+    input  opd_rq_ins_t           ins_i,
+    input  logic                  ins_hit_i,
+    input  logic                  ins_hit_fill_i,
+    output logic        [QIdxW:0] free_o,
+
+    // Read written in the previous cycle and its CAM result
+    output logic                   pend_valid_o,
+    output opd_daddr_t             pend_daddr_o,
+    output opd_cls_e               pend_cls_o,
+    output logic                   pend_rar_o,
+    input  logic                   cam_fwd_i,
+    input  logic       [QIdxW-1:0] cam_fwd_idx_i,
+    input  logic                   cam_fwd_ready_i,
+
+    // Write-after-read probe for the write written in the previous cycle
+    input  logic                   wprobe_valid_i,
+    input  opd_daddr_t             wprobe_daddr_i,
+    output logic                   war_valid_o,
+    output logic       [QIdxW-1:0] war_idx_o,
+
+    // Bank readiness and pick of this cycle. Rank readiness and the write
+    // entry and mode of the pick are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input opd_ready_t     ready_i,
+    input opd_bundle_t    pick_i,
+    input opd_sched_ctl_t ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input opd_widx_t      merge_done_i,
+
+    // Write-queue allocation, checked against forward sources
+    input logic             wq_alloc_valid_i,
+    input logic [QIdxW-1:0] wq_alloc_idx_i,
+
+    // Candidates
+    output opd_qcand_grp_t cas_o,
+    output opd_qcand_grp_t miss_o,
+    output opd_qcand_t     fwd_o,
+
+    // Summary
+    output logic                     any_o,
+    output opd_prio_e                prio_o,
+    output logic      [NumBanks-1:0] urgent_bank_o,
+    output logic      [MaxRanks-1:0] urgent_act_o,
+    output logic      [MaxRanks-1:0] urgent_rd_o,
+    output logic      [NumBanks-1:0] hit_one_o,
+    output logic      [NumBanks-1:0] hit_two_o,
+    output logic      [NumBanks-1:0] hit_elig_o,
+    output logic      [NumBanks-1:0] hit_aged_o,
+
+    // Rank activity
+    output logic      [MaxRanks-1:0] rank_busy_o,
+    output logic                     urgent_any_o
+);
+
+  localparam int unsigned Depth = RdqDepth;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  // Flags are vectors over the entries, fields are arrays
+  logic         [  Depth-1:0] valid_q;
+  logic         [  Depth-1:0] hit_q;
+  logic         [  Depth-1:0] prep_q;
+  logic         [  Depth-1:0] fwd_q;
+  logic         [  Depth-1:0] fwd_ready_q;
+  logic         [  Depth-1:0] rar_q;
+  logic         [  Depth-1:0] newest_q;
+  logic         [  Depth-1:0] lent_q;
+  logic         [  Depth-1:0] aged_q;
+  opd_daddr_t                 daddr_q      [Depth];
+  opd_cls_e                   cls_q        [Depth];
+  logic         [  PortW-1:0] port_q       [Depth];
+  logic         [RobIdxW-1:0] slot_q       [Depth];
+  logic         [  QIdxW-1:0] fwd_idx_q    [Depth];
+  logic         [  QIdxW-1:0] rar_idx_q    [Depth];
+  logic         [   AgeW-1:0] age_q        [Depth];
+  opd_age_cls_e               age_cls_q    [Depth];
+
+  logic                       pend_valid_q;
+  logic         [  QIdxW-1:0] pend_idx_q;
+  logic         [    QIdxW:0] free_q;
+
+  logic         [  QIdxW-1:0] ins_idx;
+  logic         [  Depth-1:0] pend_vec;
+  logic                       picked;
+  logic         [  Depth-1:0] picked_vec;
+
+  assign ins_idx    = first_free(valid_q);
+  assign pend_vec   = pend_valid_q ? (Depth'(1) << pend_idx_q) : '0;
+  assign picked     = (ctl_i.op == QopRead) || (ctl_i.op == QopFwd);
+  assign picked_vec = picked ? (Depth'(1) << ctl_i.rq_idx) : '0;
+
+  // ===========================================================================
+  // CAM of the pending read
+  // ===========================================================================
+
+  // Older DRAM-bound reads of the same line, and the newest of them
+  logic [Depth-1:0] rar_match;
+  logic [Depth-1:0] rar_newest;
+  logic             rar_set;
+  logic             pend_urgent;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      rar_match[i] = pend_valid_q && valid_q[i] && !fwd_q[i] && !pend_vec[i] &&
+          same_line(daddr_q[i], daddr_q[pend_idx_q]);
+    end
+  end
+
+  assign rar_newest   = rar_match & newest_q;
+  assign pend_rar_o   = |rar_match;
+  assign rar_set      = pend_valid_q && !cam_fwd_i && (|(rar_newest & ~picked_vec));
+  assign pend_urgent  = pend_valid_q && !cam_fwd_i && (cls_q[pend_idx_q] == ClsUrgent);
+
+  assign pend_valid_o = pend_valid_q;
+  assign pend_daddr_o = daddr_q[pend_idx_q];
+  assign pend_cls_o   = cls_q[pend_idx_q];
+
+  // ===========================================================================
+  // Probe of the pending write
+  // ===========================================================================
+
+  // A read written in the same cycle as the write counts as the younger one
+  logic [Depth-1:0] war_match;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      war_match[i] = wprobe_valid_i && valid_q[i] && !fwd_q[i] && newest_q[i] &&
+                     !pend_vec[i] && !picked_vec[i] && same_line(daddr_q[i], wprobe_daddr_i);
+    end
+  end
+
+  assign war_valid_o = |war_match;
+  assign war_idx_o   = onehot_index(war_match);
+
+  // ===========================================================================
+  // Entry update
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      hit_q        <= '0;
+      prep_q       <= '0;
+      fwd_q        <= '0;
+      fwd_ready_q  <= '0;
+      rar_q        <= '0;
+      newest_q     <= '0;
+      lent_q       <= '0;
+      aged_q       <= '0;
+      daddr_q      <= '{default: '0};
+      cls_q        <= '{default: ClsNormal};
+      port_q       <= '{default: '0};
+      slot_q       <= '{default: '0};
+      fwd_idx_q    <= '{default: '0};
+      rar_idx_q    <= '{default: '0};
+      age_q        <= '{default: '0};
+      age_cls_q    <= '{default: AgeClsRead};
+      pend_valid_q <= 1'b0;
+      pend_idx_q   <= '0;
+      free_q       <= (QIdxW + 1)'(Depth);
+    end else begin
+      // Every entry
+      for (int i = 0; i < Depth; i++) begin
+        hit_q[i]  <= row_hit_next(daddr_q[i], hit_q[i], pick_i);
+        prep_q[i] <= prep_q[i] || bank_touched(daddr_q[i], pick_i);
+        age_q[i]  <= valid_q[i] ? (age_q[i] + AgeW'(age_q[i] != '1)) : '0;
+        aged_q[i] <= valid_q[i] && (age_q[i] >= age_thr_i[age_cls_q[i]]);
+
+        if (merge_done_i.valid && (merge_done_i.idx == fwd_idx_q[i])) begin
+          fwd_ready_q[i] <= 1'b1;
+        end
+        if (picked && (rar_idx_q[i] == ctl_i.rq_idx)) begin
+          rar_q[i] <= 1'b0;
+        end
+
+        // Older reads of the line inherit an urgent class
+        if (pend_urgent && rar_match[i]) begin
+          lent_q[i] <= 1'b1;
+          if (urgent_first_i[age_cls_q[i]]) begin
+            age_cls_q[i] <= AgeClsUrgent;
+          end
+        end
+
+        // The pending read becomes the newest DRAM-bound read of its line
+        if (pend_valid_q && !cam_fwd_i && rar_match[i]) begin
+          newest_q[i] <= 1'b0;
+        end
+      end
+
+      // CAM result
+      if (pend_valid_q) begin
+        fwd_q[pend_idx_q]       <= cam_fwd_i;
+        fwd_idx_q[pend_idx_q]   <= cam_fwd_idx_i;
+        fwd_ready_q[pend_idx_q] <= cam_fwd_ready_i;
+        rar_q[pend_idx_q]       <= rar_set;
+        rar_idx_q[pend_idx_q]   <= onehot_index(rar_newest);
+        newest_q[pend_idx_q]    <= !cam_fwd_i;
+      end
+
+      // Removal at the CAS or forward pick
+      if (picked) begin
+        valid_q[ctl_i.rq_idx]  <= 1'b0;
+        newest_q[ctl_i.rq_idx] <= 1'b0;
+      end
+
+      // Insertion
+      pend_valid_q <= ins_valid_i;
+      pend_idx_q   <= ins_idx;
+      if (ins_valid_i) begin
+        valid_q[ins_idx]     <= 1'b1;
+        daddr_q[ins_idx]     <= ins_i.daddr;
+        cls_q[ins_idx]       <= ins_i.cls;
+        port_q[ins_idx]      <= ins_i.port;
+        slot_q[ins_idx]      <= ins_i.slot;
+        hit_q[ins_idx]       <= ins_hit_i;
+        prep_q[ins_idx]      <= ins_hit_i;
+        fwd_q[ins_idx]       <= 1'b0;
+        fwd_ready_q[ins_idx] <= 1'b0;
+        rar_q[ins_idx]       <= 1'b0;
+        newest_q[ins_idx]    <= 1'b0;
+        lent_q[ins_idx]      <= 1'b0;
+        age_q[ins_idx]       <= '0;
+        aged_q[ins_idx]      <= 1'b0;
+        unique case (ins_i.cls)
+          ClsUrgent: age_cls_q[ins_idx] <= AgeClsUrgent;
+          ClsScrub:  age_cls_q[ins_idx] <= AgeClsScrub;
+          default:   age_cls_q[ins_idx] <= AgeClsRead;
+        endcase
+      end
+
+      free_q <= free_q - (QIdxW + 1)'(ins_valid_i) + (QIdxW + 1)'(picked);
+    end
+  end
+
+  assign free_o = free_q;
+
+  // ===========================================================================
+  // Eligibility and priority
+  // ===========================================================================
+
+  logic      [ Depth-1:0] urgent;
+  logic      [ Depth-1:0] dram;
+  logic      [ Depth-1:0] cas_elig;
+  logic      [ Depth-1:0] miss_elig;
+  logic      [ Depth-1:0] fwd_elig;
+  opd_prio_e              prio      [Depth];
+  logic      [GroupW-1:0] group     [Depth];
+  logic      [ Depth-1:0] older     [Depth];
+  logic      [       0:0] no_group  [Depth];
+  logic      [       2:0] cas_key   [Depth];
+  logic      [       2:0] miss_key  [Depth];
+  logic      [       2:0] fwd_key   [Depth];
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      urgent[i] = (cls_q[i] == ClsUrgent) || lent_q[i];
+      prio[i] = opd_prio_e'({aged_q[i], urgent[i]});
+      dram[i] = valid_q[i] && !fwd_q[i] && !pend_vec[i];
+      cas_elig[i] = dram[i] && !rar_q[i] && hit_q[i];
+      miss_elig[i] = dram[i] && !rar_q[i] && !hit_q[i];
+      fwd_elig[i] = valid_q[i] && fwd_q[i] && fwd_ready_q[i] && !pend_vec[i];
+      group[i] = {daddr_q[i].rank, daddr_q[i].bg};
+      no_group[i] = 1'b0;
+      // Within a priority, entries whose bank is ready now come first
+      cas_key[i] = {prio[i], ready_i.rd[bank_index(daddr_q[i])]};
+      miss_key[i] = {
+        prio[i], ready_i.act[bank_index(daddr_q[i])] || ready_i.pre[bank_index(daddr_q[i])]
+      };
+      fwd_key[i] = {prio[i], 1'b0};
+    end
+  end
+
+  opd_age_matrix #(
+      .Depth(Depth)
+  ) u_age (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ins_valid_i(ins_valid_i),
+      .ins_idx_i  (ins_idx),
+      .older_o    (older)
+  );
+
+  // ===========================================================================
+  // First pick stage
+  // ===========================================================================
+
+  logic [Depth-1:0] cas_sel [NumGroups];
+  logic [Depth-1:0] miss_sel[NumGroups];
+  logic [Depth-1:0] fwd_sel [        1];
+
+  opd_age_pick #(
+      .Depth   (Depth),
+      .NumSlots(NumGroups),
+      .SlotW   (GroupW)
+  ) u_pick_cas (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .elig_i (cas_elig),
+      .key_i  (cas_key),
+      .slot_i (group),
+      .older_i(older),
+      .sel_o  (cas_sel)
+  );
+
+  opd_age_pick #(
+      .Depth   (Depth),
+      .NumSlots(NumGroups),
+      .SlotW   (GroupW)
+  ) u_pick_miss (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .elig_i (miss_elig),
+      .key_i  (miss_key),
+      .slot_i (group),
+      .older_i(older),
+      .sel_o  (miss_sel)
+  );
+
+  opd_age_pick #(
+      .Depth   (Depth),
+      .NumSlots(1),
+      .SlotW   (1)
+  ) u_pick_fwd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .elig_i (fwd_elig),
+      .key_i  (fwd_key),
+      .slot_i (no_group),
+      .older_i(older),
+      .sel_o  (fwd_sel)
+  );
+
+  // ===========================================================================
+  // Candidate registers
+  // ===========================================================================
+
+  opd_qcand_t entry_cand[Depth];
+  opd_qcand_t ins_cand;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      entry_cand[i]       = '0;
+      entry_cand[i].valid = 1'b1;
+      entry_cand[i].scrub = (cls_q[i] == ClsScrub);
+      entry_cand[i].prio  = prio[i];
+      entry_cand[i].age   = (|age_q[i][AgeW-1:AgeKeyW]) ? '1 : age_q[i][AgeKeyW-1:0];
+      entry_cand[i].idx   = QIdxW'(i);
+      entry_cand[i].widx  = fwd_idx_q[i];
+      entry_cand[i].port  = port_q[i];
+      entry_cand[i].slot  = slot_q[i];
+      entry_cand[i].daddr = daddr_q[i];
+    end
+
+    ins_cand       = '0;
+    ins_cand.valid = 1'b1;
+    ins_cand.fresh = 1'b1;
+    ins_cand.scrub = (ins_i.cls == ClsScrub);
+    ins_cand.prio  = (ins_i.cls == ClsUrgent) ? PrioUrgent : PrioNormal;
+    ins_cand.idx   = ins_idx;
+    ins_cand.port  = ins_i.port;
+    ins_cand.slot  = ins_i.slot;
+    ins_cand.daddr = ins_i.daddr;
+  end
+
+  // Payload of the selected entry, valid only when one is selected
+  function automatic opd_qcand_t select_cand(logic [Depth-1:0] sel, opd_qcand_t cand[Depth]);
+    opd_qcand_t result;
+    result = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (sel[i]) begin
+        result |= cand[i];
+      end
+    end
+    return result;
+  endfunction
+
+  // The entry picked in this cycle is dropped from its slot. An empty slot
+  // takes the read being written so that an idle read is picked next cycle.
+  opd_qcand_grp_t cas_d;
+  opd_qcand_grp_t miss_d;
+  opd_qcand_t     fwd_d;
+  logic           ins_group_match;
+
+  always_comb begin
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
+
+        cas_d[r][g] = select_cand(cas_sel[r*NumBg+g], entry_cand);
+        if (picked && (cas_d[r][g].idx == ctl_i.rq_idx)) begin
+          cas_d[r][g].valid = 1'b0;
+        end
+        if (!cas_d[r][g].valid && ins_group_match && ins_hit_fill_i) begin
+          cas_d[r][g] = ins_cand;
+        end
+
+        miss_d[r][g] = select_cand(miss_sel[r*NumBg+g], entry_cand);
+        if (picked && (miss_d[r][g].idx == ctl_i.rq_idx)) begin
+          miss_d[r][g].valid = 1'b0;
+        end
+        if (!miss_d[r][g].valid && ins_group_match && !ins_hit_fill_i) begin
+          miss_d[r][g]       = ins_cand;
+          miss_d[r][g].fresh = 1'b0;
+        end
+      end
+    end
+
+    fwd_d = select_cand(fwd_sel[0], entry_cand);
+    if (picked && (fwd_d.idx == ctl_i.rq_idx)) begin
+      fwd_d.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_o  <= '0;
+      miss_o <= '0;
+      fwd_o  <= '0;
+    end else begin
+      cas_o  <= cas_d;
+      miss_o <= miss_d;
+      fwd_o  <= fwd_d;
+    end
+  end
+
+  // ===========================================================================
+  // Summary
+  // ===========================================================================
+
+  logic [Depth-1:0] elig_any;
+  logic [Depth-1:0] urgent_dram;
+  logic [Depth-1:0] hit_dram;
+  logic             ins_urgent;
+
+  assign elig_any    = cas_elig | miss_elig | fwd_elig;
+  assign urgent_dram = valid_q & ~fwd_q & urgent;
+  assign hit_dram    = valid_q & ~fwd_q & hit_q;
+  assign ins_urgent  = ins_valid_i && (ins_i.cls == ClsUrgent);
+
+  logic                     any_d;
+  opd_prio_e                prio_d;
+  logic      [NumBanks-1:0] urgent_bank_d;
+  logic      [MaxRanks-1:0] urgent_act_d;
+  logic      [MaxRanks-1:0] urgent_rd_d;
+  logic      [NumBanks-1:0] hit_one_d;
+  logic      [NumBanks-1:0] hit_two_d;
+  logic      [NumBanks-1:0] hit_elig_d;
+  logic      [NumBanks-1:0] hit_aged_d;
+  logic      [   Depth-1:0] bank_hits     [NumBanks];
+
+  always_comb begin
+    any_d  = ins_valid_i || (|elig_any);
+    prio_d = max_prio(elig_any, aged_q, urgent);
+    if (ins_urgent && (prio_d == PrioNormal)) begin
+      prio_d = PrioUrgent;
+    end
+
+    urgent_bank_d = '0;
+    urgent_act_d  = '0;
+    urgent_rd_d   = '0;
+    hit_one_d     = '0;
+    hit_elig_d    = '0;
+    hit_aged_d    = '0;
+    bank_hits     = '{default: '0};
+    for (int i = 0; i < Depth; i++) begin
+      if (urgent_dram[i]) begin
+        urgent_bank_d[bank_index(daddr_q[i])] = 1'b1;
+        if (!hit_q[i]) begin
+          urgent_act_d[daddr_q[i].rank] = 1'b1;
+        end
+        if (prep_q[i]) begin
+          urgent_rd_d[daddr_q[i].rank] = 1'b1;
+        end
+      end
+      if (hit_dram[i]) begin
+        hit_one_d[bank_index(daddr_q[i])]    = 1'b1;
+        bank_hits[bank_index(daddr_q[i])][i] = 1'b1;
+      end
+      // Hits that can issue now guard their row against a PRE
+      if (cas_elig[i]) begin
+        hit_elig_d[bank_index(daddr_q[i])] = 1'b1;
+        if (aged_q[i]) begin
+          hit_aged_d[bank_index(daddr_q[i])] = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      hit_two_d[b] = two_or_more(bank_hits[b]);
+    end
+
+    if (ins_urgent) begin
+      urgent_bank_d[bank_index(ins_i.daddr)] = 1'b1;
+      if (ins_hit_i) begin
+        urgent_rd_d[ins_i.daddr.rank] = 1'b1;
+      end else begin
+        urgent_act_d[ins_i.daddr.rank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_o         <= 1'b0;
+      prio_o        <= PrioNormal;
+      urgent_bank_o <= '0;
+      urgent_act_o  <= '0;
+      urgent_rd_o   <= '0;
+      hit_one_o     <= '0;
+      hit_two_o     <= '0;
+      hit_elig_o    <= '0;
+      hit_aged_o    <= '0;
+    end else begin
+      any_o         <= any_d;
+      prio_o        <= prio_d;
+      urgent_bank_o <= urgent_bank_d;
+      urgent_act_o  <= urgent_act_d;
+      urgent_rd_o   <= urgent_rd_d;
+      hit_one_o     <= hit_one_d;
+      hit_two_o     <= hit_two_d;
+      hit_elig_o    <= hit_elig_d;
+      hit_aged_o    <= hit_aged_d;
+    end
+  end
+
+  // ===========================================================================
+  // Rank activity for the maintenance unit
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_busy_o  <= '0;
+      urgent_any_o <= 1'b0;
+    end else begin
+      rank_busy_o  <= '0;
+      urgent_any_o <= |(valid_q & urgent);
+      for (int i = 0; i < Depth; i++) begin
+        if (valid_q[i]) begin
+          rank_busy_o[daddr_q[i].rank] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_ins_not_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ins_valid_i |-> (free_q != '0) && !valid_q[ins_idx]);
+
+  a_pick_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked |-> valid_q[ctl_i.rq_idx]);
+
+  a_fwd_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_i.op == QopFwd) |-> fwd_q[ctl_i.rq_idx] && fwd_ready_q[ctl_i.rq_idx]);
+
+  a_read_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_i.op == QopRead) |-> !fwd_q[ctl_i.rq_idx] && !rar_q[ctl_i.rq_idx]);
+
+  a_removed_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked |=> !valid_q[$past(ctl_i.rq_idx)]);
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_q == (QIdxW + 1)'(Depth - $countones(
+      valid_q
+  )));
+
+  // A read-after-read dependency always names a live, older DRAM-bound read
+  for (genvar i = 0; i < Depth; i++) begin : g_dep_chk
+    a_rar_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[i] && rar_q[i] |-> valid_q[rar_idx_q[i]] && !fwd_q[rar_idx_q[i]]);
+  end
+
+  // A forward source slot stays allocated until its forward is done
+  for (genvar i = 0; i < Depth; i++) begin : g_fwd_chk
+    a_fwd_src_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wq_alloc_valid_i && valid_q[i] && fwd_q[i] |-> (fwd_idx_q[i] != wq_alloc_idx_i));
+  end
+`endif
+
+endmodule
