@@ -1,0 +1,728 @@
+// =============================================================================
+// opd_scheduler.sv : second pick stage and issue bundle
+// =============================================================================
+
+module opd_scheduler
+  import opd_pkg::*;
+(
+    input logic     clk_i,
+    // The assertions use the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the page, scheduling and latency fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input opd_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // First pick stage
+    input  opd_sched_cand_t cand_i,
+    output opd_sched_ctl_t  ctl_o,
+
+    // Bank state
+    input opd_ready_t ready_i,
+    // Only the open bits are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input opd_rows_t  rows_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Command sources
+    input  logic                                    init_busy_i,
+    input  opd_mcmd_t                               init_cmd_i,
+    input  opd_mcmd_t [NumMntSrc-1:0]               mnt_req_i,
+    input  logic      [NumMntSrc-1:0][MaxRanks-1:0] mnt_hold_i,
+    output logic      [NumMntSrc-1:0]               mnt_gnt_o,
+    input  logic                                    quiesce_req_i,
+    output logic                                    quiesce_ack_o,
+
+    // RMW credit return
+    input logic merge_pop_i,
+
+    // Bundle
+    output opd_bundle_t pick_o,
+    output opd_bundle_t issue_o
+);
+
+  localparam int unsigned NumCas = 3 * NumGroups + 1;
+  localparam int unsigned NumMiss = 2 * NumGroups;
+  localparam int unsigned CasKeyW = 1 + 2 + 1 + AgeKeyW;
+  localparam int unsigned MissKeyW = 2 + 1 + AgeKeyW;
+  localparam int unsigned StallLimit = 64;
+  localparam int unsigned StallW = 7;
+  localparam int unsigned CreditW = $clog2(MergeDepth + 1);
+  localparam int unsigned IdleW = 16;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  opd_page_e [ MaxRanks-1:0] policy_q;
+  logic      [    IdleW-1:0] page_timer_q;
+  logic      [          6:0] wr_hi_wm_q;
+  logic      [          6:0] wr_lo_wm_q;
+  logic      [   DrainW-1:0] drain_min_cfg_q;
+  logic      [   DrainW-1:0] drain_max_cfg_q;
+  logic      [          7:0] rank_run_q;
+  logic                      two_ranks_q;
+  logic      [DataWaitW-1:0] data_wait_q;
+
+  // Cycles from a pick to the end of its data transfer, with a margin of two
+  logic      [DataWaitW-1:0] wr_en;
+  logic      [DataWaitW-1:0] rd_ret;
+
+  assign wr_en  = DataWaitW'(1) +
+                  DataWaitW'((DataWaitW'(cfg_i.phy.wr_phase) + DataWaitW'(cfg_i.phy.phy_wrlat)) >> 2);
+  assign rd_ret = DataWaitW'(1) +
+                  DataWaitW'((DataWaitW'(cfg_i.phy.rd_phase) + DataWaitW'(cfg_i.phy.rddata_en)) >> 2) +
+                  DataWaitW'(cfg_i.phy.phy_rdlat);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      policy_q        <= {MaxRanks{PageClosed}};
+      page_timer_q    <= '1;
+      wr_hi_wm_q      <= '1;
+      wr_lo_wm_q      <= '0;
+      drain_min_cfg_q <= '0;
+      drain_max_cfg_q <= '1;
+      rank_run_q      <= '0;
+      two_ranks_q     <= 1'b0;
+      data_wait_q     <= '1;
+    end else begin
+      policy_q        <= cfg_i.page.policy;
+      page_timer_q    <= cfg_i.page.timer;
+      wr_hi_wm_q      <= cfg_i.sched.wr_hi_wm;
+      wr_lo_wm_q      <= cfg_i.sched.wr_lo_wm;
+      drain_min_cfg_q <= cfg_i.sched.drain_min;
+      drain_max_cfg_q <= cfg_i.sched.drain_max;
+      rank_run_q      <= cfg_i.sched.rank_run;
+      two_ranks_q     <= cfg_i.map.two_ranks;
+      data_wait_q     <= DataWaitW'(1 + 2) + ((wr_en > rd_ret) ? wr_en : rd_ret);
+    end
+  end
+
+  // ===========================================================================
+  // Read and write modes
+  // ===========================================================================
+
+  logic              write_q;
+  logic              write_now;
+  logic [DrainW-1:0] drain_q;
+  logic [DrainW-1:0] drain_d;
+  logic [DrainW-1:0] run_q;
+  logic [DrainW-1:0] run_d;
+  logic [StallW-1:0] stall_q;
+  logic [StallW-1:0] stall_d;
+  logic              owed_q;
+  logic [       1:0] rd_level;
+  logic [       1:0] wr_level;
+  logic              wm_high_q;
+  logic              wm_low_q;
+  logic              drain_min_q;
+  logic              drain_max_q;
+  logic              run_min_q;
+  logic              stalled_q;
+  logic              leave_by_max;
+
+  assign rd_level = cand_i.rd_any ? cand_i.rd_prio : 2'd0;
+  assign wr_level = cand_i.wr_any ? cand_i.wr_prio : 2'd0;
+
+  // Counter limits are compared a cycle ahead on the next counter values,
+  // and the watermarks on the registered queue count, to keep this stage
+  // shallow. A watermark seen a cycle late only shifts a drain by a cycle.
+  // As a liveness guard, a mode whose own direction has issued no CAS for
+  // StallLimit cycles gives way to the other direction.
+
+  // Urgent and aged work of either direction outranks the watermarks. Equal
+  // urgent or aged levels alternate after a minimum run.
+  always_comb begin
+    write_now    = write_q;
+    leave_by_max = 1'b0;
+    if (!write_q) begin
+      if (cand_i.wr_any &&
+          (!cand_i.rd_any ||
+           (wr_level > rd_level) ||
+           ((wr_level == rd_level) && (wr_level != 2'd0) && run_min_q) ||
+           ((rd_level == 2'd0) && wm_high_q && !owed_q) ||
+           stalled_q)) begin
+        write_now = 1'b1;
+      end
+    end else begin
+      if (!cand_i.wr_any) begin
+        write_now = 1'b0;
+      end else if (cand_i.rd_any) begin
+        if ((rd_level > wr_level) ||
+            ((rd_level == wr_level) && (rd_level != 2'd0) && drain_min_q) ||
+            ((wr_level == 2'd0) && wm_low_q && drain_min_q)) begin
+          write_now = 1'b0;
+        end else if (((wr_level == 2'd0) && drain_max_q) || stalled_q) begin
+          write_now    = 1'b0;
+          leave_by_max = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Blocks
+  // ===========================================================================
+
+  logic [MaxRanks-1:0] held;
+  logic                stop;
+
+  // A rank is closed to queue ACT and CAS while a maintenance source holds
+  // it or has a command for it.
+  always_comb begin
+    held = '0;
+    for (int s = 0; s < NumMntSrc; s++) begin
+      held |= mnt_hold_i[s];
+      if (mnt_req_i[s].cmd != McNone) begin
+        held[mnt_req_i[s].rank] = 1'b1;
+      end
+    end
+  end
+
+  assign stop = init_busy_i || quiesce_req_i;
+
+  // ===========================================================================
+  // Rank preference and RMW credit
+  // ===========================================================================
+
+  logic [  RankW-1:0] cur_rank_q;
+  logic [  RankW-1:0] cur_rank_d;
+  logic [        7:0] rank_cnt_q;
+  logic [        7:0] rank_cnt_d;
+  logic               switch_due_q;
+  logic [CreditW-1:0] credit_q;
+
+  function automatic logic rank_pref(opd_prio_e prio, logic [RankW-1:0] rank, logic [RankW-1:0] cur,
+                                     logic due);
+    return (prio < PrioAged) && ((rank == cur) ^ due);
+  endfunction
+
+  // ===========================================================================
+  // CAS candidates
+  // ===========================================================================
+
+  // Read CAS, RMW reads and write CAS per group, then the forward
+  opd_qcand_t [NumCas-1:0]              cas_cand;
+  opd_qop_e   [NumCas-1:0]              cas_op;
+  logic       [NumCas-1:0]              cas_ok;
+  logic       [NumCas-1:0][CasKeyW-1:0] cas_key;
+  opd_cas_t   [NumCas-1:0]              cas_cmd;
+  logic       [NumCas-1:0]              cas_sel;
+
+  always_comb begin
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        cas_cand[r*NumBg+g]             = cand_i.rd_cas[r][g];
+        cas_op[r*NumBg+g]               = QopRead;
+        cas_cand[NumGroups+r*NumBg+g]   = cand_i.rmw_cas[r][g];
+        cas_op[NumGroups+r*NumBg+g]     = QopRmw;
+        cas_cand[2*NumGroups+r*NumBg+g] = cand_i.wr_cas[r][g];
+        cas_op[2*NumGroups+r*NumBg+g]   = QopWrite;
+      end
+    end
+    cas_cand[NumCas-1] = cand_i.fwd;
+    cas_op[NumCas-1]   = QopFwd;
+
+    for (int c = 0; c < NumCas; c++) begin
+      logic [BankW-1:0] bank;
+      logic             favored;
+      logic             bank_free;
+      logic             dir;
+      bank      = bank_index(cas_cand[c].daddr);
+      favored   = cas_cand[c].prio != PrioNormal;
+      bank_free = !cand_i.urgent_bank[bank] || favored;
+
+      unique case (cas_op[c])
+        QopRead: begin
+          cas_ok[c] = !write_now && ready_i.rd[bank] && bank_free && !held[cas_cand[c].daddr.rank];
+          dir       = 1'b1;
+        end
+        QopRmw: begin
+          cas_ok[c] = (credit_q != '0) && ready_i.rd[bank] && bank_free &&
+                      !held[cas_cand[c].daddr.rank];
+          dir = !write_now;
+        end
+        QopWrite: begin
+          cas_ok[c] = write_now && ready_i.wr[bank] && bank_free &&
+                      !held[cas_cand[c].daddr.rank] &&
+                      (!cand_i.urgent_rd[cas_cand[c].daddr.rank] || favored);
+          dir = 1'b1;
+        end
+        default: begin
+          cas_ok[c] = 1'b1;
+          dir       = !write_now;
+        end
+      endcase
+      cas_ok[c] = cas_ok[c] && cas_cand[c].valid && !stop;
+
+      // A forward costs no rank switch
+      cas_key[c] = {
+        dir,
+        cas_cand[c].prio,
+        (cas_op[c] == QopFwd) || rank_pref(
+          cas_cand[c].prio, cas_cand[c].daddr.rank, cur_rank_q, switch_due_q
+        ),
+        cas_cand[c].age
+      };
+
+      // Command with its return tag
+      cas_cmd[c] = '0;
+      cas_cmd[c].valid = 1'b1;
+      cas_cmd[c].daddr = cas_cand[c].daddr;
+      cas_cmd[c].tag.port = cas_cand[c].port;
+      unique case (cas_op[c])
+        QopRead: begin
+          cas_cmd[c].kind = CasRd;
+          cas_cmd[c].ap       = (policy_q[cas_cand[c].daddr.rank] == PageClosed) &&
+                                !cand_i.hit_shared[bank];
+          cas_cmd[c].tag.dst = cas_cand[c].scrub ? DstScrub : DstPort;
+          cas_cmd[c].tag.slot = cas_cand[c].slot;
+        end
+        QopRmw: begin
+          cas_cmd[c].kind     = CasRd;
+          cas_cmd[c].tag.dst  = DstMerge;
+          cas_cmd[c].tag.widx = cas_cand[c].idx;
+        end
+        QopWrite: begin
+          cas_cmd[c].kind = CasWr;
+          cas_cmd[c].ap       = (policy_q[cas_cand[c].daddr.rank] == PageClosed) &&
+                                !cand_i.hit_shared[bank];
+          cas_cmd[c].tag.dst = DstPort;
+          cas_cmd[c].tag.widx = cas_cand[c].idx;
+        end
+        default: begin
+          cas_cmd[c].kind     = CasFwd;
+          cas_cmd[c].tag.dst  = DstPort;
+          cas_cmd[c].tag.slot = cas_cand[c].slot;
+          cas_cmd[c].tag.widx = cas_cand[c].widx;
+        end
+      endcase
+    end
+  end
+
+  opd_sched_pick #(
+      .Num (NumCas),
+      .KeyW(CasKeyW)
+  ) u_pick_cas (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ok_i  (cas_ok),
+      .key_i (cas_key),
+      .sel_o (cas_sel)
+  );
+
+  opd_cas_t             cas_pick;
+  opd_qop_e             cas_pick_op;
+  logic     [QIdxW-1:0] cas_pick_idx;
+  logic     [QIdxW-1:0] cas_pick_widx;
+  logic                 cas_pick_fresh;
+  logic                 cas_cancel;
+
+  always_comb begin
+    cas_pick       = '0;
+    cas_pick_op    = QopNone;
+    cas_pick_idx   = '0;
+    cas_pick_widx  = '0;
+    cas_pick_fresh = 1'b0;
+    for (int c = 0; c < NumCas; c++) begin
+      if (cas_sel[c]) begin
+        cas_pick |= cas_cmd[c];
+        cas_pick_op = opd_qop_e'(cas_pick_op | cas_op[c]);
+        cas_pick_idx |= cas_cand[c].idx;
+        cas_pick_widx |= cas_cand[c].widx;
+        cas_pick_fresh |= cas_cand[c].fresh && (cas_op[c] == QopRead);
+      end
+    end
+  end
+
+  // The fresh read's CAM runs beside this stage and may withdraw its CAS
+  assign cas_cancel = cas_pick_fresh && cand_i.cancel;
+
+  // ===========================================================================
+  // ACT and PRE candidates
+  // ===========================================================================
+
+  opd_qcand_t [ NumMiss-1:0]               miss_cand;
+  logic       [ NumMiss-1:0]               miss_rd;
+  logic       [ NumMiss-1:0]               act_ok;
+  logic       [ NumMiss-1:0]               pre_ok;
+  logic       [ NumMiss-1:0][MissKeyW-1:0] miss_key;
+  logic       [ NumMiss-1:0]               act_sel;
+  logic       [ NumMiss-1:0]               pre_sel;
+  logic       [NumBanks-1:0]               hit_dir;
+
+  assign hit_dir = write_q ? cand_i.hit_wr : cand_i.hit_rd;
+
+  // Banks that a DRAM CAS of this bundle may use. A PRE avoids all of them,
+  // which keeps the CAS pick off the PRE path at the cost of an occasional
+  // late PRE.
+  logic [NumBanks-1:0] cas_banks;
+
+  always_comb begin
+    cas_banks = '0;
+    for (int c = 0; c < NumCas; c++) begin
+      if (cas_ok[c] && (cas_op[c] != QopFwd)) begin
+        cas_banks[bank_index(cas_cand[c].daddr)] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        miss_cand[r*NumBg+g]           = cand_i.rd_miss[r][g];
+        miss_rd[r*NumBg+g]             = 1'b1;
+        miss_cand[NumGroups+r*NumBg+g] = cand_i.wq_miss[r][g];
+        miss_rd[NumGroups+r*NumBg+g]   = cand_i.wq_miss[r][g].rmw;
+      end
+    end
+
+    for (int m = 0; m < NumMiss; m++) begin
+      logic [BankW-1:0] bank;
+      logic [RankW-1:0] rank;
+      logic             favored;
+      logic             common;
+      bank = bank_index(miss_cand[m].daddr);
+      rank = miss_cand[m].daddr.rank;
+      favored = miss_cand[m].prio != PrioNormal;
+      common = miss_cand[m].valid && !stop && !held[rank];
+
+      // No other ACT takes a tFAW slot ahead of an urgent read's ACT
+      act_ok[m] = common && ready_i.act[bank] && (!cand_i.urgent_act[rank] || favored);
+
+      // A row with a queued hit that can issue stays open, unless an urgent
+      // or aged miss needs the bank and none of those hits is aged.
+      pre_ok[m] = common && ready_i.pre[bank] && !cas_banks[bank] &&
+                  (!hit_dir[bank] ||
+                   (favored && !cand_i.hit_aged[bank]) ||
+                   (miss_cand[m].prio == PrioAgedUrgent));
+
+      miss_key[m] = {miss_cand[m].prio, miss_rd[m] ^ write_q, miss_cand[m].age};
+    end
+  end
+
+  opd_sched_pick #(
+      .Num (NumMiss),
+      .KeyW(MissKeyW)
+  ) u_pick_act (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ok_i  (act_ok),
+      .key_i (miss_key),
+      .sel_o (act_sel)
+  );
+
+  opd_sched_pick #(
+      .Num (NumMiss),
+      .KeyW(MissKeyW)
+  ) u_pick_pre (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ok_i  (pre_ok),
+      .key_i (miss_key),
+      .sel_o (pre_sel)
+  );
+
+  opd_act_t   act_pick;
+  opd_daddr_t pre_daddr;
+  logic       pre_valid;
+
+  always_comb begin
+    act_pick  = '0;
+    pre_daddr = '0;
+    for (int m = 0; m < NumMiss; m++) begin
+      if (act_sel[m]) begin
+        act_pick.valid = 1'b1;
+        act_pick.daddr |= miss_cand[m].daddr;
+      end
+      if (pre_sel[m]) begin
+        pre_daddr |= miss_cand[m].daddr;
+      end
+    end
+  end
+
+  assign pre_valid = |pre_sel;
+
+  // ===========================================================================
+  // Page timer
+  // ===========================================================================
+
+  logic [NumBanks-1:0][IdleW-1:0] idle_q;
+  logic [NumBanks-1:0]            expired_q;
+  logic [NumBanks-1:0]            expired_free;
+  logic [NumBanks-1:0]            timer_lowest;
+  logic [   BankW-1:0]            timer_bank_q;
+  logic                           timer_pending_q;
+  logic                           timer_valid;
+
+  // The bank to close is chosen a cycle ahead from registered state, so only
+  // its readiness and the CAS of this bundle are checked here.
+  assign expired_free = expired_q & ~cand_i.hit_any;
+  assign timer_lowest = expired_free & ~(expired_free - NumBanks'(1));
+
+  assign timer_valid = timer_pending_q && ready_i.pre[timer_bank_q] && !stop &&
+                       !held[timer_bank_q[BankW-1-:RankW]] && !cas_banks[timer_bank_q];
+
+  // ===========================================================================
+  // Maintenance slot
+  // ===========================================================================
+
+  // Each command reads one field of the readiness and no MRS opcode
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic mcmd_ready(opd_mcmd_t cmd, opd_ready_t ready);
+    logic ok;
+    unique case (cmd.cmd)
+      McPre:          ok = ready.pre[{cmd.rank, cmd.bg, cmd.ba}];
+      McPrea:         ok = ready.prea[cmd.rank];
+      McRef:          ok = ready.refresh[cmd.rank];
+      McMrs:          ok = ready.mrs[cmd.rank];
+      McZqcs, McZqcl: ok = ready.zq[cmd.rank];
+      McPde:          ok = ready.pde[cmd.rank];
+      McPdx:          ok = ready.pdx[cmd.rank];
+      McSre:          ok = ready.sre[cmd.rank];
+      McSrx:          ok = ready.srx[cmd.rank];
+      default:        ok = 1'b0;
+    endcase
+    return ok;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic      [NumMntSrc-1:0] mnt_ok;
+  logic      [NumMntSrc-1:0] mnt_gnt;
+  opd_mcmd_t                 mc_pick;
+
+  always_comb begin
+    for (int s = 0; s < NumMntSrc; s++) begin
+      mnt_ok[s] = !init_busy_i && mcmd_ready(mnt_req_i[s], ready_i);
+    end
+
+    mnt_gnt = '0;
+    mc_pick = '0;
+    if (init_busy_i) begin
+      mc_pick = init_cmd_i;
+    end else if (mnt_ok[1]) begin
+      mnt_gnt[1] = 1'b1;
+      mc_pick    = mnt_req_i[1];
+    end else if (mnt_ok[0]) begin
+      mnt_gnt[0] = 1'b1;
+      mc_pick    = mnt_req_i[0];
+    end else if (pre_valid) begin
+      mc_pick.cmd  = McPre;
+      mc_pick.rank = pre_daddr.rank;
+      mc_pick.bg   = pre_daddr.bg;
+      mc_pick.ba   = pre_daddr.ba;
+    end else if (timer_valid) begin
+      mc_pick.cmd                            = McPre;
+      {mc_pick.rank, mc_pick.bg, mc_pick.ba} = timer_bank_q;
+    end
+  end
+
+  assign mnt_gnt_o = mnt_gnt;
+
+  // ===========================================================================
+  // Bundle
+  // ===========================================================================
+
+  always_comb begin
+    pick_o           = '0;
+    pick_o.mc        = mc_pick;
+    ctl_o            = '0;
+    ctl_o.write_mode = write_q;
+    if (!init_busy_i) begin
+      pick_o.act = act_pick;
+      if (cas_pick.valid && !cas_cancel) begin
+        pick_o.cas = cas_pick;
+        ctl_o.op = cas_pick_op;
+        ctl_o.rq_idx = cas_pick_idx;
+        ctl_o.wq_idx = ((cas_pick_op == QopFwd) || (cas_pick_op == QopRead)) ? cas_pick_widx :
+                                                                                cas_pick_idx;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic                 dram_cas;
+  logic                 own_dir_cas;
+  logic [DataWaitW-1:0] busy_q;
+
+  assign dram_cas    = pick_o.cas.valid && (pick_o.cas.kind != CasFwd);
+  assign own_dir_cas = pick_o.cas.valid && ((pick_o.cas.kind == CasWr) == write_now);
+
+  always_comb begin
+    drain_d = drain_q;
+    run_d   = run_q;
+    stall_d = stall_q;
+    if (write_now != write_q) begin
+      drain_d = '0;
+      run_d   = '0;
+      stall_d = '0;
+    end else begin
+      if (pick_o.cas.valid && (pick_o.cas.kind == CasWr) && (drain_q != '1)) begin
+        drain_d = drain_q + 1'b1;
+      end
+      if (pick_o.cas.valid && (pick_o.cas.kind != CasWr) && (run_q != '1)) begin
+        run_d = run_q + 1'b1;
+      end
+      if (own_dir_cas) begin
+        stall_d = '0;
+      end else if (stall_q != '1) begin
+        stall_d = stall_q + 1'b1;
+      end
+    end
+
+    cur_rank_d = cur_rank_q;
+    rank_cnt_d = rank_cnt_q;
+    if (dram_cas) begin
+      if (pick_o.cas.daddr.rank == cur_rank_q) begin
+        rank_cnt_d = rank_cnt_q + 8'(rank_cnt_q != '1);
+      end else begin
+        cur_rank_d = pick_o.cas.daddr.rank;
+        rank_cnt_d = 8'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q         <= 1'b0;
+      drain_q         <= '0;
+      run_q           <= '0;
+      stall_q         <= '0;
+      owed_q          <= 1'b0;
+      cur_rank_q      <= '0;
+      rank_cnt_q      <= '0;
+      credit_q        <= CreditW'(MergeDepth);
+      idle_q          <= '0;
+      expired_q       <= '0;
+      timer_bank_q    <= '0;
+      timer_pending_q <= 1'b0;
+      busy_q          <= '0;
+      issue_o         <= '0;
+      quiesce_ack_o   <= 1'b0;
+    end else begin
+      // Mode and run lengths
+      write_q     <= write_now;
+      drain_q     <= drain_d;
+      run_q       <= run_d;
+      stall_q     <= stall_d;
+      drain_min_q <= drain_d >= drain_min_cfg_q;
+      drain_max_q <= drain_d >= drain_max_cfg_q;
+      run_min_q   <= run_d >= drain_min_cfg_q;
+      stalled_q   <= stall_d >= StallW'(StallLimit);
+      wm_high_q   <= cand_i.wr_pending >= (QIdxW + 1)'(wr_hi_wm_q);
+      wm_low_q    <= cand_i.wr_pending <= (QIdxW + 1)'(wr_lo_wm_q);
+
+      // Reads owed after a drain cut short
+      if (write_q && !write_now && leave_by_max) begin
+        owed_q <= 1'b1;
+      end else if (!cand_i.rd_any || (pick_o.cas.valid && (pick_o.cas.kind != CasWr))) begin
+        owed_q <= 1'b0;
+      end
+
+      // Rank run
+      cur_rank_q <= cur_rank_d;
+      rank_cnt_q <= rank_cnt_d;
+      switch_due_q <= two_ranks_q && (rank_run_q != '0) && (rank_cnt_d >= rank_run_q);
+
+      // RMW credit
+      credit_q <= credit_q + CreditW'(merge_pop_i) - CreditW'(ctl_o.op == QopRmw);
+
+      // Bank idle time for the page timer
+      for (int b = 0; b < NumBanks; b++) begin
+        if ((dram_cas && (bank_index(
+                pick_o.cas.daddr
+            ) == BankW'(b))) || (pick_o.act.valid && (bank_index(
+                pick_o.act.daddr
+            ) == BankW'(b))) || !rows_i.open[b]) begin
+          idle_q[b] <= '0;
+        end else if (idle_q[b] != '1) begin
+          idle_q[b] <= idle_q[b] + 1'b1;
+        end
+        expired_q[b] <= rows_i.open[b] && (idle_q[b] >= page_timer_q) &&
+                        (policy_q[b / BanksPerRank] == PageTimer);
+      end
+      timer_pending_q <= |expired_free;
+      timer_bank_q    <= BankW'(onehot_index(RdqDepth'(timer_lowest)));
+
+      // Data transfers in flight, for the quiesce handshake
+      if (pick_o.cas.valid) begin
+        busy_q <= data_wait_q;
+      end else if (busy_q != '0) begin
+        busy_q <= busy_q - 1'b1;
+      end
+      quiesce_ack_o <= quiesce_req_i && !pick_o.cas.valid && (busy_q <= DataWaitW'(1));
+
+      issue_o <= pick_o;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [BankW-1:0] a_cas_bank;
+  logic [BankW-1:0] a_act_bank;
+  logic [BankW-1:0] a_pre_bank;
+  logic             a_cas_dram;
+  logic             a_pre_valid;
+
+  assign a_cas_bank  = bank_index(pick_o.cas.daddr);
+  assign a_act_bank  = bank_index(pick_o.act.daddr);
+  assign a_pre_bank  = {pick_o.mc.rank, pick_o.mc.bg, pick_o.mc.ba};
+  assign a_cas_dram  = pick_o.cas.valid && (pick_o.cas.kind != CasFwd);
+  assign a_pre_valid = pick_o.mc.cmd == McPre;
+
+  a_cas_act_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_cas_dram && pick_o.act.valid |-> (a_cas_bank != a_act_bank));
+
+  a_cas_pre_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_cas_dram && a_pre_valid |-> (a_cas_bank != a_pre_bank));
+
+  a_act_pre_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_o.act.valid && a_pre_valid |-> (a_act_bank != a_pre_bank));
+
+  a_credit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(MergeDepth));
+
+  a_rmw_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_o.op == QopRmw) |-> (credit_q != '0));
+
+  a_credit_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_pop_i && (ctl_o.op != QopRmw) |-> (credit_q < CreditW'(MergeDepth)));
+
+  a_init_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_busy_i |-> !pick_o.cas.valid && !pick_o.act.valid && (mnt_gnt_o == '0));
+
+  a_quiesce_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quiesce_req_i && !init_busy_i |-> !pick_o.cas.valid && !pick_o.act.valid &&
+                      ((pick_o.mc.cmd != McPre) || (mnt_gnt_o != '0)));
+
+  a_held_rank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_o.cas.valid && (pick_o.cas.kind != CasFwd) |-> !held[pick_o.cas.daddr.rank]);
+
+  a_held_rank_act :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_o.act.valid |-> !held[pick_o.act.daddr.rank]);
+
+  a_cancel_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cas_cancel |-> !pick_o.cas.valid);
+
+  a_gnt_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mnt_gnt_o));
+`endif
+
+endmodule
