@@ -28,6 +28,11 @@ module opd_port_arb
     input  logic [LineAddrW-1:0] scrub_addr_i,
     output logic                 scrub_ready_o,
 
+    // Scrub writebacks, zero-strobe writes
+    input  logic                 scrub_wr_valid_i,
+    input  logic [LineAddrW-1:0] scrub_wr_addr_i,
+    output logic                 scrub_wr_ready_o,
+
     // Queue state
     input logic [QIdxW:0] rq_free_i,
     input logic [QIdxW:0] wq_free_i,
@@ -53,6 +58,7 @@ module opd_port_arb
   opd_daddr_t [NumPorts-1:0] rd_daddr;
   opd_daddr_t [NumPorts-1:0] wr_daddr;
   opd_daddr_t                scrub_daddr;
+  opd_daddr_t                scrub_wr_daddr;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_map
     opd_addr_map u_rd_map (
@@ -72,6 +78,12 @@ module opd_port_arb
       .map_i  (cfg_i.map),
       .line_i (scrub_addr_i),
       .daddr_o(scrub_daddr)
+  );
+
+  opd_addr_map u_scrub_wr_map (
+      .map_i  (cfg_i.map),
+      .line_i (scrub_wr_addr_i),
+      .daddr_o(scrub_wr_daddr)
   );
 
   // ===========================================================================
@@ -182,8 +194,14 @@ module opd_port_arb
       .any_o(wr_any)
   );
 
-  assign wr_line_ready_o = wr_gnt;
-  assign wq_ins_valid_o  = wr_any;
+  // Scrub writebacks take what the ports leave
+  logic scrub_wr_gnt;
+
+  assign scrub_wr_gnt     = scrub_wr_valid_i && !wr_any && wq_ok;
+  assign scrub_wr_ready_o = scrub_wr_gnt;
+
+  assign wr_line_ready_o  = wr_gnt;
+  assign wq_ins_valid_o   = wr_any || scrub_wr_gnt;
 
   // One-hot select keeps the 512-bit data path a flat AND-OR
   always_comb begin
@@ -195,10 +213,18 @@ module opd_port_arb
     end
   end
 
-  assign wq_ins_o.daddr   = wr_daddr[wr_gnt_idx];
-  assign wq_ins_o.cls     = wr_urgent[wr_gnt_idx] ? ClsUrgent : ClsNormal;
-  assign wq_ins_o.partial = !(&wr_line_i[wr_gnt_idx].strb);
-  assign wq_ins_o.port    = wr_gnt_idx;
+  always_comb begin
+    wq_ins_o.daddr   = scrub_wr_daddr;
+    wq_ins_o.cls     = ClsScrub;
+    wq_ins_o.partial = 1'b1;
+    wq_ins_o.port    = '0;
+    if (wr_any) begin
+      wq_ins_o.daddr   = wr_daddr[wr_gnt_idx];
+      wq_ins_o.cls     = wr_urgent[wr_gnt_idx] ? ClsUrgent : ClsNormal;
+      wq_ins_o.partial = !(&wr_line_i[wr_gnt_idx].strb);
+      wq_ins_o.port    = wr_gnt_idx;
+    end
+  end
 
   // ===========================================================================
   // Round-robin pointers
@@ -280,6 +306,9 @@ module opd_port_arb
   a_rq_reserve :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rq_ins_valid_o && rq_ins_o.cls != ClsUrgent |-> rq_free_i > (QIdxW + 1)'(UrgentRsv));
+
+  a_scrub_wr_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_wr_gnt |-> wr_gnt == '0);
 
   a_wq_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
