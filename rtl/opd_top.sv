@@ -173,12 +173,60 @@ module opd_top
     .dfi_phyupd_ack_o    (dfi_phyupd_ack_o)
   );
 
-  // Refresh, ZQ and power states are not built yet, so their source is idle
-  assign mnt_req[0]           = '0;
-  assign mnt_hold[0]          = '0;
-  assign rank_sleep           = '0;
-  assign dfi_lp_ctrl_req_o    = 1'b0;
-  assign dfi_lp_ctrl_wakeup_o = '0;
+  // ===========================================================================
+  // Refresh, ZQ and power states
+  // ===========================================================================
+
+  logic [MaxRanks-1:0]      rank_pending;
+  logic                     urgent_pending;
+  logic [MaxRanks-1:0]      rank_self_refresh;
+  logic [MaxRanks-1:0][4:0] ref_postponed;
+
+  opd_maint u_maint (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .cfg_i                (cfg),
+    .init_done_i          (init_done),
+    .rank_pending_i       (rank_pending),
+    .urgent_pending_i     (urgent_pending),
+    .mrs_hold_i           (mnt_hold[1]),
+    .mnt_req_o            (mnt_req[0]),
+    .mnt_hold_o           (mnt_hold[0]),
+    .mnt_gnt_i            (mnt_gnt[0]),
+    .rank_sleep_o         (rank_sleep),
+    .rank_self_refresh_o  (rank_self_refresh),
+    .ref_postponed_o      (ref_postponed),
+    .dfi_lp_ctrl_req_o    (dfi_lp_ctrl_req_o),
+    .dfi_lp_ctrl_wakeup_o (dfi_lp_ctrl_wakeup_o),
+    .dfi_lp_ctrl_ack_i    (dfi_lp_ctrl_ack_i)
+  );
+
+  // ===========================================================================
+  // Patrol scrubber
+  // ===========================================================================
+
+  logic                 scrub_valid;
+  logic [LineAddrW-1:0] scrub_addr;
+  logic                 scrub_ready;
+  logic                 scrub_wr_valid;
+  logic [LineAddrW-1:0] scrub_wr_addr;
+  logic                 scrub_wr_ready;
+
+  opd_scrub u_scrub (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .cfg_i               (cfg),
+    .init_done_i         (init_done),
+    .urgent_pending_i    (urgent_pending),
+    .rank_self_refresh_i (rank_self_refresh),
+    .scrub_valid_o       (scrub_valid),
+    .scrub_addr_o        (scrub_addr),
+    .scrub_ready_i       (scrub_ready),
+    .rret_i              (rret),
+    .scrub_wr_valid_o    (scrub_wr_valid),
+    .scrub_wr_addr_o     (scrub_wr_addr),
+    .scrub_wr_ready_i    (scrub_wr_ready)
+  );
 
   // ===========================================================================
   // AXI ports
@@ -220,9 +268,12 @@ module opd_top
     .wr_line_valid_i (wr_line_valid),
     .wr_line_i       (wr_line),
     .wr_line_ready_o (wr_line_ready),
-    .scrub_valid_i   (1'b0),
-    .scrub_addr_i    ('0),
-    .scrub_ready_o   (),
+    .scrub_valid_i    (scrub_valid),
+    .scrub_addr_i     (scrub_addr),
+    .scrub_ready_o    (scrub_ready),
+    .scrub_wr_valid_i (scrub_wr_valid),
+    .scrub_wr_addr_i  (scrub_wr_addr),
+    .scrub_wr_ready_o (scrub_wr_ready),
     .rq_free_i       (rq_free),
     .wq_free_i       (wq_free),
     .wdb_stall_i     (wdb_stall),
@@ -259,7 +310,9 @@ module opd_top
     .ctl_i           (sched_ctl),
     .cand_o          (sched_cand),
     .merge_done_i    (merge_done),
-    .wdb_read_done_i (wdb_read_done)
+    .wdb_read_done_i (wdb_read_done),
+    .rank_pending_o  (rank_pending),
+    .urgent_pending_o(urgent_pending)
   );
 
   // ===========================================================================
