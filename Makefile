@@ -1,0 +1,71 @@
+# =============================================================================
+# Makefile : build, lint, test and implementation targets
+# =============================================================================
+
+SHELL      := /bin/bash
+BUILD      ?= build
+TOP        := opd_top
+RTL_F      := rtl/opd_top.f
+JOBS       ?= 2
+
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+
+.PHONY: all ci lint test elab synth model formal mutants clean
+
+all: lint test elab
+
+# Per-landing CI
+ci: lint test elab formal mutants
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+	$(SLANG) -f $(RTL_F) --top $(TOP)
+	$(VERILATOR) --lint-only -Wall -DOPD_ASAP7_MACROS -f rtl/opd_top_asap7.f --top-module $(TOP)
+	$(SLANG) -DOPD_ASAP7_MACROS -f rtl/opd_top_asap7.f --top $(TOP)
+	@echo "lint: clean"
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+test:
+	dv/unit/bank_timing/run.sh $(BUILD)/unit_bank_timing
+	BUILD_DIR=$(BUILD)/tb JOBS=$(JOBS) dv/run_tests.sh
+
+# -----------------------------------------------------------------------------
+# Elaboration checks
+# -----------------------------------------------------------------------------
+
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing at the ASAP7 slow corner
+# -----------------------------------------------------------------------------
+
+synth:
+	syn/run_synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Protocol models, formal proofs and mutants
+# -----------------------------------------------------------------------------
+
+model:
+	model/run.sh $(BUILD)/model
+
+formal:
+	formal/bank_timing/run.sh $(BUILD)/formal prove
+
+mutants:
+	mutants/run.sh $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

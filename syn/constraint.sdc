@@ -1,0 +1,21 @@
+# =============================================================================
+# constraint.sdc : 400 MHz controller clock, ASAP7 (ps)
+# =============================================================================
+
+current_design opd_top
+
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets: the SoC side and the PHY take the rest of the cycle
+set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set_input_delay  -max 500 -clock clk $inputs
+set_input_delay  -min 50  -clock clk $inputs
+set_output_delay -max 500 -clock clk [all_outputs]
+set_output_delay -min 50  -clock clk [all_outputs]
+
+# Reset is released synchronously by the integrator and is timed as a data
+# input before placement; the flow buffers it later
+set_input_delay  -max 500 -clock clk [get_ports rst_ni]
+set_input_delay  -min 50  -clock clk [get_ports rst_ni]
