@@ -225,6 +225,10 @@ after the cycle of the read enable, with ``dfi_rddata_valid_i`` high on all
 four phases. Both sums must be multiples of four (section 5.2), so every
 burst fills one DFI cycle.
 
+For a WR or RD command to rank N, ``dfi_odt_o`` of every rank set in
+``ODT.wrN`` or ``ODT.rdN`` is asserted for 6 nCK starting at the phase of the
+command.
+
 3. Data layout
 ==============
 
@@ -472,7 +476,14 @@ or to an offset that is not word aligned completes with ``pslverr`` and reads
 zero. Fields marked L are locked from the write of ``CTRL.init_start`` on. A
 write to a locked register is ignored and completes with ``pslverr``. Reserved
 bits read zero. W1C bits are cleared by writing one, W1S bits start an action
-and read zero.
+and read zero. Writes to read-only registers are ignored without an error.
+Only the bytes selected by ``pstrb`` are written, and a W1S or W1C bit acts only
+when its byte strobe is set.
+
+A write that sets ``MRS_CMD.go`` while ``STATUS.mrs_busy`` is set, or before
+``STATUS.init_done`` is set, is ignored as a whole and completes with
+``pslverr``. ``CTRL.init_start`` takes effect once after reset, and later writes
+of it are ignored.
 
 7.2 Register map
 ----------------
@@ -648,11 +659,13 @@ hold DRAM clock cycles (nCK).
      - 
    * - 0x0A0 + 4k
      - ``MR0`` to ``MR6``
-     - ``value`` 17:0, the opcode written to MRk at initialization
+     - ``value`` 17:0, the opcode written to MRk at initialization. Reset
+       values are listed in section 7.3
      - L
    * - 0x0C0
      - ``MRS_CMD``
-     - ``value`` 17:0, ``mr`` 22:20, ``rank`` 25:24 (mask), ``go`` 31 (W1S)
+     - ``value`` 17:0 = 0, ``mr`` 22:20 = 0, ``rank`` 25:24 = 0 (mask),
+       ``go`` 31 (W1S)
      - 
    * - 0x0D0
      - ``ECC_CE_CNT``
@@ -664,8 +677,8 @@ hold DRAM clock cycles (nCK).
      - 
    * - 0x0D8
      - ``ECC_LOG_ADDR``
-     - ``line`` 29:0, the DRAM address of the last logged error as
-       ``{rank, row, ba, bg, col}`` packed from bit 0 up (read only)
+     - ``line`` 29:0, the DRAM address of the logged error: ``col`` 6:0,
+       ``bg`` 8:7, ``ba`` 10:9, ``row`` 27:11, ``rank`` 28 (read only)
      - 
    * - 0x0DC
      - ``ECC_LOG_INFO``
@@ -673,7 +686,7 @@ hold DRAM clock cycles (nCK).
      - 
    * - 0x0E0
      - ``ALERT_CNT``
-     - ``count`` 31:0 (read only)
+     - ``count`` 31:0 (read only, saturating)
      - 
    * - 0x0E8
      - ``INIT_WAIT``
@@ -693,30 +706,87 @@ hold DRAM clock cycles (nCK).
      - ``EVT0`` to ``EVT7``
      - ``count`` 31:0 (read only, wrapping). n: 0 RD CAS, 1 WR CAS, 2 ACT,
        3 PRE (including auto-precharge), 4 REF, 5 forward, 6 RMW read,
-       7 urgent CAS
+       7 urgent CAS. An urgent CAS is a RD CAS that returns to port
+       ``QOS.urgent_port`` while ``QOS.urgent_port_en`` is set
      - 
 
-The default ``MR0`` to ``MR6`` values are given in the register header
-(``sw/include/opd_regs.h``) and program CL, CWL, the parity latency, DBI and
-the write recovery of the reset timings.
+The error log is written by a corrected or uncorrectable error while
+``ECC_LOG_INFO.valid`` is clear, and it is held until software clears
+``valid``. Both ECC counters and ``ALERT_CNT`` stop at 0xFFFF_FFFF. Counting
+and setting an ``INT_STATUS`` bit take precedence over a clear in the same
+cycle.
 
 7.3 Initialization and mode registers
 -------------------------------------
 
 Software loads the configuration and then writes ``CTRL.init_start``. The
-controller raises ``dfi_init_start_o`` and waits for
-``dfi_init_complete_i``, holds RESET_n low for ``INIT_WAIT.reset_low`` and
-then CKE low for ``INIT_WAIT.cke_wait``, waits tXPR after
-CKE rises, writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0 in that order to every
-configured rank (tMRD apart, tMOD after the last), issues ZQCL and waits
-tZQinit. ``STATUS.init_done`` is then set and the AXI ports start accepting
-transfers. The init sequence of a second rank starts only when ``MAP.two_ranks``
-is set.
+controller raises ``dfi_init_start_o`` and holds it until
+``dfi_init_complete_i`` is high. It then holds RESET_n low for
+``INIT_WAIT.reset_low`` and CKE low for ``INIT_WAIT.cke_wait``, both counted
+in units of 16 controller cycles, and raises CKE of every configured rank. After
+tXPR it writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0 in that order with the
+values of the ``MRk`` registers. Each mode register goes to rank 0 and then,
+when ``MAP.two_ranks`` is set, to rank 1. Consecutive MRS commands are tMRD
+apart. tMOD after the last one, ZQCL is issued to each configured rank, and
+the controller waits for the longer of tZQinit and tXSDLL, which covers the
+DLL lock time after the DLL reset in MR0. ``STATUS.init_done`` and
+``INT_STATUS.init_done`` are then set, and the AXI ports start accepting
+transfers. Every wait given in nCK is rounded up to whole controller cycles.
 
-A run-time mode-register write is started with ``MRS_CMD.go``. The controller
-holds the selected ranks, precharges them, issues the MRS and waits tMOD
-before releasing them. ``STATUS.mrs_busy`` is high meanwhile, and
-``INT_STATUS.mrs_done`` is set at the end.
+The reset values of the ``MRk`` registers program the DDR4-3200 reset timings
+with CA parity on. They are listed in the table below, with the JEDEC DDR4
+fields that they set. Every field not listed is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset value
+     - Fields
+   * - ``MR0``
+     - 0x0_0D50
+     - BL8 fixed (A1:A0 = 00), CL 22 (A12, A6:A4, A2 = 0 101 0), DLL reset
+       (A8), WR 24 and RTP 12 (A13, A11:A9 = 0 110)
+   * - ``MR1``
+     - 0x0_0001
+     - DLL on (A0), driver RZQ/7, AL 0, RTT_NOM off
+   * - ``MR2``
+     - 0x0_0228
+     - CWL 16 (A5:A3 = 101), RTT_WR RZQ/2 (A11:A9 = 001), write CRC off
+   * - ``MR3``
+     - 0x0_0000
+     - MPR off, 1x refresh, geardown off
+   * - ``MR4``
+     - 0x0_0000
+     - Read and write preambles of 1 nCK, CS to command latency off
+   * - ``MR5``
+     - 0x0_0003
+     - Parity latency 6 (A2:A0 = 011), data mask off, write DBI off, read
+       DBI off, RTT_PARK off
+   * - ``MR6``
+     - 0x0_1019
+     - tCCD_L 8 (A12:A10 = 100), VrefDQ range 1 setting 25 (A5:A0)
+
+A run-time mode-register write is started with ``MRS_CMD.go``. ``mr`` selects
+the register on BG0, BA1 and BA0, and bits 17 and 13:0 of ``value`` are driven
+on A17 and A13:A0 (A16:A14 carry the MRS command, as in every MRS). The bits of
+``rank`` select the ranks, of which rank 1 is used only when ``MAP.two_ranks``
+is set. The ranks are written one after the other. For each of them the
+controller holds the rank, precharges it, issues the MRS and waits tMOD before
+releasing it. ``STATUS.mrs_busy`` is high meanwhile, and
+``INT_STATUS.mrs_done`` is set at the end, at once when no rank is selected.
+The controller does not update its own latency and DBI settings from a
+run-time MRS, so fields that the ``LAT`` and ``FEAT`` registers mirror must
+not be changed by it.
+
+When ``CTRLUPD.enable`` is set, the controller requests a quiet bus every
+``CTRLUPD.interval`` cycles once initialization has completed, and then raises
+``dfi_ctrlupd_req_o``. If the PHY raises ``dfi_ctrlupd_ack_i``, the request is
+held until the acknowledge falls. Otherwise it is dropped after 16 cycles. A
+``dfi_phyupd_req_i`` is served ahead of a pending controller update. The
+controller quiets the bus, raises ``dfi_phyupd_ack_o`` and holds it until the
+PHY drops its request. The queues issue no command while either update is
+in progress.
 
 8. Reset
 ========

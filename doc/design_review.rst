@@ -1,0 +1,177 @@
+=====================
+Design Review Record
+=====================
+
+1. Method
+=========
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (operations
+that meet on the same state, full queues, errors and resets in mid-operation)
+and recomputed its budgets. Each finding below names its failing case, its
+severity, the change made and the test or run that covers it. A second set of
+cases, found later by reading the plan against the requirements, is recorded
+in section 3.
+
+2. Findings on the plan
+=======================
+
+The findings of the first review are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A full write and a partial write to one line, then a read of the line.
+       The read waits for the merge, the merge waits for the full write, and
+       the full write waits for a write mode that the waiting read prevents
+     - High
+     - A read waiting on a write lends its class to the line's whole write
+       chain, and write mode is entered when no read-class candidate is
+       eligible or a write is aged
+     - ``r1_chain`` (two variants)
+   * - R2
+     - During a drain held above the high watermark, an urgent read misses on
+       a bank just written. The preemption lasts one bundle and the read is
+       never ready before the drain ends
+     - High
+     - The preemption holds until the urgent CAS issues, with bank, rank and
+       tFAW blocks for other commands, and a drain has a maximum length
+     - ``urgent_bound``
+   * - R3
+     - RMW reads issued in read mode, then a drain. Write fetches take the WDB
+       read port every cycle, the merge FIFO fills and a returned old line has
+       nowhere to go
+     - High
+     - RMW reads issue only against merge-FIFO credit, and the merge FIFO
+       reads the WDB in every cycle without a write fetch
+     - ``rand_4port`` with partial writes, merge-FIFO overflow assertion in
+       ``opd_wr_path``
+   * - R4
+     - A forwarded line and a DRAM line reach the single decoder in the same
+       cycle
+     - High
+     - A forward takes the CAS slot of its bundle, sends no command and
+       returns in that bundle's read-return slot
+     - ``r4_fwd_stream``, one-line-per-cycle assertion in ``opd_rd_path``
+   * - R5
+     - A write-queue slot is freed in the cycle a read's CAM hit on it
+       registers, and a new write reuses the slot
+     - High
+     - Two-step retire, the entry leaves the CAM one cycle before its slot is
+       released
+     - ``r5_retire``, assertion in ``opd_cmd_queue``
+   * - R6
+     - A write lost to a parity error is freed before its replay, and its
+       slot is reused
+     - High
+     - A lost mark pins the entry and its WDB word, and the window is measured
+       from the latest issue
+     - Not built yet (alert replay). Modelled in ``model/pipeline.m``
+   * - R7
+     - At DDR4-1600 the alert latency exceeds the read latency, so a line
+       lost to an alert reaches the master before the alert is seen
+     - High
+     - Issue halts on the first low sample, and returned lines wait until
+       their CAS is older than the alert horizon
+     - Not built yet (alert replay)
+   * - R8
+     - An SRE with a parity error is ignored by the device while the
+       controller stops refreshing the rank
+     - High
+     - A rank counts as self-refreshing only once its SRE has left the
+       window, and recovery drops a lost SRE after waking the rank
+     - Not built yet (self-refresh, alert replay)
+   * - R9
+     - In 2x refresh mode, a tRFC scaled from tRFC1 releases ACT 34 cycles
+       early
+     - High
+     - Separate tRFC1, tRFC2 and tRFC4 registers chosen by the refresh mode
+     - Formal proof of ``opd_bank_timing``. Refresh itself is not built yet
+   * - R10
+     - DBI enabled by run-time MRS one rank at a time under two-rank traffic
+     - High
+     - Mirrored mode-register fields change only in a channel-wide operation
+       with the bus quiesced
+     - Not built yet (channel-wide MRS)
+   * - R11
+     - The single-cycle scheduler loop is about 32 gate levels
+     - High
+     - Two-stage pick with registered candidates
+     - ``make synth``, scheduler path
+   * - R12
+     - The insertion cycle is about 33 gate levels
+     - High
+     - Map and open-row lookup per port beside the arbiter, CAM in the next
+       cycle
+     - ``make synth``, insertion path, and ``idle_latency``
+   * - R13
+     - Two sequential streams in different ranks make oldest-first alternate
+       ranks and lose a data cycle per switch
+     - High
+     - The current rank comes first within each non-aged group until it has
+       no ready candidate or its run length is reached
+     - ``seq_bw`` with the two streams in different ranks, ``rand_bw``
+
+3. Cases from the second review
+===============================
+
+The second set of cases is listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An urgent read to a line held by an unissued full and partial write
+       pair blocks the bank that the writes need, and both wait forever
+     - High
+     - A read that waits on a write raises no preemption and no bank or rank
+       block. The writes and RMW reads that inherit its class preempt in its
+       place
+     - ``r1_chain`` urgent variant
+   * - S2
+     - Two same-ID reads of one line return new data and then old data,
+       because the older read issues after a drain and the younger was
+       forwarded earlier
+     - High
+     - Same-line reads issue in insertion order, and a write may not issue
+       before an older same-line read. Every read then returns exactly the
+       newest write that entered before it
+     - ``same_line_race``, ``model/ordering.m``
+   * - S3
+     - A steady urgent stream defers writes, ZQCS, controller updates and
+       scrubbing without limit
+     - Medium
+     - Open. Deadlines for the deferred work are specified for the
+       maintenance unit, which is not built yet
+     - Not built yet
+   * - S4
+     - The alert window omits the PHY command delay, so a lost write can lie
+       outside the window
+     - High
+     - The window must also cover the PHY's command delay
+     - Not built yet (alert replay)
+   * - S5
+     - Reads after self-refresh exit do not wait for tXSDLL
+     - High
+     - A tXSDLL register and a rank rule from SRX to any read CAS
+     - Formal proof of ``opd_bank_timing``. Self-refresh is not built yet
+   * - S6
+     - A read made urgent by its AxQOS waits behind the normal reads of its
+       own port
+     - Medium
+     - Open. The port offers lines in AR order, so the urgent line waits for
+       older lines of its port
+     - Not built yet
