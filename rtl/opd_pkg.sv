@@ -712,8 +712,11 @@ package opd_pkg;
   // Functions
   // ===========================================================================
 
+  // Row and column do not select the bank
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BankW-1:0] bank_index(opd_daddr_t daddr);
     return {daddr.rank, daddr.bg, daddr.ba};
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage

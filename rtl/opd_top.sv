@@ -180,7 +180,10 @@ module opd_top
   logic [MaxRanks-1:0]      rank_pending;
   logic                     urgent_pending;
   logic [MaxRanks-1:0]      rank_self_refresh;
+  // Postponed-refresh count is observed by the testbench only
+  // verilator lint_off UNUSEDSIGNAL
   logic [MaxRanks-1:0][4:0] ref_postponed;
+  // verilator lint_on UNUSEDSIGNAL
 
   opd_maint u_maint (
     .clk_i                (clk_i),
