@@ -1,0 +1,75 @@
+# Oropendola-DMC
+
+Oropendola-DMC is a DDR4-3200 memory controller in SystemVerilog for one
+72-bit channel of soldered-down x8 ECC devices. It serves four AXI4 ports and
+an APB4 register port, and drives the PHY through DFI at a 1:4 frequency
+ratio with a single 400 MHz controller clock.
+
+```
+ AXI0..3 ──► opd_axi_port x4 ──► opd_port_arb ──► opd_cmd_queue ──► opd_scheduler ──► opd_dfi_cmd ──► DFI command
+   ▲          (split, ROB)      (QoS, regulators,  (64 rd + 64 wr,   (2-stage pick,      (phases, CS_n,
+   │                             address map)       CAM, forwarding)  modes, pages)       ODT, CA parity)
+   │                                  ▲                  ▲                ▲ ▲
+   │                          opd_scrub             opd_bank_timing ──────┘ │    opd_maint (refresh, ZQ, PD/SR)
+   │                                                (every timing rule)     └─── opd_init_seq (init, MRS, DFI updates)
+   │
+   └── R ◄── opd_rd_path (DBI, SECDED, poison) ◄── DFI read data
+             opd_wr_path (WDB, RMW merge, ECC, DBI) ──► DFI write data
+ APB ──► opd_regs (configuration, status, error log, counters, interrupt)
+```
+
+## Features
+
+The items below are built and run in the top-level tests.
+
+- Four AXI4 slave ports (256-bit data, 36-bit address, 8-bit IDs) with INCR,
+  WRAP and FIXED bursts, narrow and unaligned transfers, W before AW, DECERR
+  for addresses beyond the configured capacity, and in-order return per port.
+- 64-entry read and write queues with age order, write-to-read forwarding,
+  same-line write chains, read-after-read and write-after-read ordering, and
+  read-modify-write for partial writes.
+- Bank-group-aware FR-FCFS scheduler with a two-stage pick, read and write
+  batching on watermarks, open, closed or timer page policy per rank, and an
+  urgent class by port or AxQOS.
+- Timing checker for every rank, bank-group and bank rule loaded from
+  registers, proved never early with SymbiYosys at small timing values.
+- (72,64) SECDED Hsiao code with correction, SLVERR and RUSER poison on
+  uncorrectable beats, poisoned writeback of a merged line, and error log.
+- Write and read DBI, CA parity on every command, ODT per rank.
+- DFI init, MR3 to MR0 initialization sequence, run-time mode-register
+  writes, controller-update and PHY-update handshakes.
+- Refresh per rank with postpone and pull-in and 1x, 2x and 4x modes, ZQCS,
+  power-down and self-refresh on idle timers, and a patrol scrubber.
+
+## Measured results
+
+Every figure below comes from the target named beside it.
+
+| Measure | Target | Result | Target of make |
+|---|---|---|---|
+| Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
+| Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
+| Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
+| Urgent read, AR to last R, DDR4-3200 | 128 cycles | 57 cycles | `make test` (`urgent_bound`) |
+| Sequential two-port read occupancy | 90% | 99.9% | `make test` (`seq_bw`) |
+| Random 2:1 mix, share of ideal scheduler | 85% | 92.1% | `make test` (`rand_bw`) |
+
+## Known issues
+
+Each line below is a failing test, a missed target or a feature not yet
+built, with its reason.
+
+- Alert recovery and command replay are not built. An ALERT_n is counted and
+  raises an interrupt, and the commands around it may be lost.
+- The urgent read class is not promoted past older normal reads of the same
+  port, because a port returns reads in AR order (second review case S6).
+- Deadlines that stop a steady urgent stream from deferring writes, ZQCS and
+  controller updates are not built (second review case S3).
+
+## Using it
+
+The test command is `make ci`, which runs the lint, test, elab, formal and
+mutants targets. `make synth` synthesizes the full design for ASAP7 and times
+it at the slow corner, and `make model` runs the Murphi models of ordering and
+replay (it needs the `rumur` package). The documents are in `doc/`, the
+register header is `sw/include/opd_regs.h`.
