@@ -30,3 +30,5 @@ export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
+# The area script of ABC keeps mapping time practical on the 64-entry pick trees
+export ABC_AREA           = 1
