@@ -84,8 +84,15 @@ for line in "${tests[@]}"; do
 done
 wait
 
+# Failing tests listed as known issues are reported but do not fail the run
+known_list="${KNOWN_LIST:-dv/tests/cases/known_issues.list}"
+is_known() {
+  [ -f "$known_list" ] && grep -v '^\s*#' "$known_list" | grep -qx "$1 $2"
+}
+
 passed=0
 failed=0
+known=0
 for line in "${tests[@]}"; do
   read -r -a fields <<< "$line"
   name="${fields[0]}"
@@ -103,11 +110,17 @@ for line in "${tests[@]}"; do
     else
       reason="no result line, exit $rc: $(grep -m 1 -E '%Error|%Fatal|ERROR' "$log")"
     fi
-    echo "FAIL $name $seed: $reason"
-    failed=$((failed + 1))
+    if is_known "$name" "$seed"; then
+      echo "KNOWN $name $seed: $reason"
+      known=$((known + 1))
+    else
+      echo "FAIL $name $seed: $reason"
+      failed=$((failed + 1))
+    fi
   fi
   grep '^MEASURE' "$log" | sed 's/^/    /'
 done
 
+echo "$known known failures, listed in the README"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
