@@ -57,7 +57,7 @@ module opd_timing_conv
   output logic [TimerW-1:0] gap_cke_o,
   output logic [TimerW-1:0] gap_ckesr_o,
   output logic [TimerW-1:0] gap_rd_pden_o,
-  output logic [TimerW-1:0] gap_wr_pden_o,
+  output logic [TimerW-1:0] gap_wra_pden_o,
 
   // Channel
   output logic [TimerW-1:0] gap_rtw_o,
@@ -163,12 +163,10 @@ module opd_timing_conv
     gap_cke_o <= less_cycle(pre_phase + TimerW'(cfg_i.tim.cke));
     gap_ckesr_o <= less_cycle(pre_phase + TimerW'(cfg_i.tim.ckesr));
 
-    // Power-down entry after a burst: RL + 4 + 1 after RD and WL + 4 + tWR + 1
-    // after WR, the WRA value being used for both write forms
+    // Power-down entry after a burst: RL + 4 + 1 after RD and RDA, and
+    // WL + 4 + tWR + 1 after WRA. After WR it is WL + 4 + tWR, which is gap_wr.
     gap_rd_pden_o <= less_cycle(rd_phase + read_latency + BurstNck + TimerW'(1));
-    gap_wr_pden_o <= less_cycle(
-        wr_phase + write_latency + BurstNck + TimerW'(cfg_i.tim.wr) + TimerW'(1)
-    );
+    gap_wra_pden_o <= less_cycle(write_to_pre + TimerW'(1));
 
     gap_rtw_o <= less_cycle(rd_phase + TimerW'(cfg_i.lat.rtw));
     gap_rtr_rank_o <= less_cycle(rd_phase + TimerW'(cfg_i.lat.rtr_rank));

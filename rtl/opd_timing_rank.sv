@@ -24,6 +24,7 @@ module opd_timing_rank
   input logic [TimerW-1:0] gap_ckesr_i,
   input logic [TimerW-1:0] gap_rd_pden_i,
   input logic [TimerW-1:0] gap_wr_pden_i,
+  input logic [TimerW-1:0] gap_wra_pden_i,
   input logic [       1:0] act_phase_i,
   input logic [       1:0] rd_phase_i,
   input logic [       1:0] wr_phase_i,
@@ -33,6 +34,7 @@ module opd_timing_rank
   input logic act_i,
   input logic rd_i,
   input logic wr_i,
+  input logic auto_pre_i,
   input logic refresh_i,
   input logic mrs_i,
   input logic zqcs_i,
@@ -80,6 +82,7 @@ module opd_timing_rank
   logic              mrd_ok;
   logic              cke_ok;
   logic              pden_ok;
+  logic              entry_ok;
   logic              faw_ok;
   logic   [3:0]      common_ok;
 
@@ -229,16 +232,16 @@ module opd_timing_rank
     .ok_o   (cke_ok)
   );
 
-  // RD and WR to PDE and SRE, so no burst is cut by CKE
+  // RD, WR and WRA to PDE and SRE, so no burst or write recovery is cut by CKE
   opd_timing_count #(
     .TimerW    (TimerW),
-    .NumLoads  (2),
+    .NumLoads  (3),
     .NumTargets(1)
   ) u_pden (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .gap_i  ({gap_wr_pden_i, gap_rd_pden_i}),
-    .load_i ({wr_i, rd_i}),
+    .gap_i  ({gap_wra_pden_i, gap_wr_pden_i, gap_rd_pden_i}),
+    .load_i ({wr_i && auto_pre_i, wr_i && !auto_pre_i, rd_i}),
     .phase_i(pre_phase_i),
     .ok_o   (pden_ok)
   );
@@ -265,10 +268,15 @@ module opd_timing_rank
   assign wr_ok_o    = common_ok[ToWr] && mod_ok[ToWr] && xs_ok[1];
   assign maint_ok_o = common_ok[ToMaint] && mod_ok[ToMaint] && xs_ok[2];
   assign mrs_ok_o   = common_ok[ToMaint] && mrd_ok && xs_ok[2];
-  assign pde_ok_o   = maint_ok_o && pden_ok && cke_ok;
   assign sre_ok_o   = maint_ok_o && pden_ok && cke_ok;
   assign pdx_ok_o   = (power_d == PwrDown) && cke_ok;
   assign srx_ok_o   = (power_d == PwrSelfRefresh) && cke_ok;
+
+  // Power-down entry may overlap a refresh and follows PDX after tCKE alone, so
+  // tRFC and tXP are left out here. The REF counter keeps running and still
+  // holds every command after PDX.
+  assign entry_ok   = active && zq_ok[ToMaint] && mod_ok[ToMaint] && xs_ok[2];
+  assign pde_ok_o   = entry_ok && pden_ok && cke_ok;
 
   // ===========================================================================
   // Assertions

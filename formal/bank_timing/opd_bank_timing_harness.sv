@@ -178,6 +178,7 @@ module opd_bank_timing_harness
   age_t       [ Ranks-1:0][WinActs-1:0] faw_q;
   age_t       [ Ranks-1:0]              rank_rd_q;
   age_t       [ Ranks-1:0]              rank_wr_q;
+  age_t       [ Ranks-1:0]              rank_wra_q;
   age_t       [ Ranks-1:0]              rank_ref_q;
   age_t       [ Ranks-1:0]              rank_mrs_q;
   age_t       [ Ranks-1:0]              rank_zqcs_q;
@@ -204,6 +205,7 @@ module opd_bank_timing_harness
       faw_q        <= {(Ranks * WinActs) {AgeMax}};
       rank_rd_q    <= {Ranks{AgeMax}};
       rank_wr_q    <= {Ranks{AgeMax}};
+      rank_wra_q   <= {Ranks{AgeMax}};
       rank_ref_q   <= {Ranks{AgeMax}};
       rank_mrs_q   <= {Ranks{AgeMax}};
       rank_zqcs_q  <= {Ranks{AgeMax}};
@@ -231,6 +233,7 @@ module opd_bank_timing_harness
         end
         rank_rd_q[r]   <= older(rank_rd_q[r]);
         rank_wr_q[r]   <= older(rank_wr_q[r]);
+        rank_wra_q[r]  <= older(rank_wra_q[r]);
         rank_ref_q[r]  <= older(rank_ref_q[r]);
         rank_mrs_q[r]  <= older(rank_mrs_q[r]);
         rank_zqcs_q[r] <= older(rank_zqcs_q[r]);
@@ -270,6 +273,9 @@ module opd_bank_timing_harness
           bank_wr_q[cas_dense]             <= age_t'(1);
           group_wr_q[cas_group]            <= age_t'(1);
           rank_wr_q[pick_i.cas.daddr.rank] <= age_t'(1);
+          if (pick_i.cas.ap) begin
+            rank_wra_q[pick_i.cas.daddr.rank] <= age_t'(1);
+          end
         end
       end
 
@@ -338,6 +344,8 @@ module opd_bank_timing_harness
   logic [   Ranks-1:0] to_maint;
   logic [   Ranks-1:0] to_mrs;
   logic [   Ranks-1:0] to_pden;
+  logic [   Ranks-1:0] cke_high;
+  logic [   Ranks-1:0] to_pde;
 
   // Rules from REF, ZQ, PDX and SRX toward a follower on phase pb
   function automatic logic rank_rules(int unsigned r, logic [1:0] pb, nck_t t_srx);
@@ -382,7 +390,19 @@ module opd_bank_timing_harness
           after(rank_mrs_q[r], pp, pp, nck_t'(cfg_i.tim.mod));
       to_mrs[r] = rank_rules(r, pp, nck_t'(cfg_i.tim.xs)) &&
           after(rank_mrs_q[r], pp, pp, nck_t'(cfg_i.tim.mrd));
-      to_pden[r] = after(rank_rd_q[r], pp, pr, t_rd_pden) && after(rank_wr_q[r], pp, pw, t_wr);
+      to_pden[r] = after(rank_rd_q[r], pp, pr, t_rd_pden) && after(rank_wr_q[r], pp, pw, t_wr) &&
+          after(rank_wra_q[r], pp, pw, t_wr + nck_t'(1));
+      cke_high[r] = after(rank_pdx_q[r], pp, pp, nck_t'(cfg_i.tim.cke)) &&
+          after(rank_srx_q[r], pp, pp, nck_t'(cfg_i.tim.cke));
+
+      // Power-down entry is allowed 1 nCK after ACT, PRE, PREA and REF, which
+      // the next cycle always meets. It waits only for MRS, ZQ, SRX, the CKE
+      // pulse and the end of a burst.
+      to_pde[r] = (power_q[r] == RefActive) && cke_high[r] && to_pden[r] &&
+          after(rank_mrs_q[r], pp, pp, nck_t'(cfg_i.tim.mod)) &&
+          after(rank_zqcs_q[r], pp, pp, nck_t'(cfg_i.tim.zqcs)) &&
+          after(rank_zqcl_q[r], pp, pp, nck_t'(cfg_i.tim.zqoper)) &&
+          after(rank_srx_q[r], pp, pp, nck_t'(cfg_i.tim.xs));
     end
 
     for (int k = 0; k < Banks; k++) begin
@@ -464,8 +484,8 @@ module opd_bank_timing_harness
       ref_refresh[r] = all_idle && to_maint[r];
       ref_zq[r] = all_idle && to_maint[r];
       ref_mrs[r] = all_idle && to_mrs[r];
-      ref_pde[r] = to_maint[r] && to_pden[r];
-      ref_sre[r] = all_idle && to_maint[r] && to_pden[r];
+      ref_pde[r] = to_pde[r];
+      ref_sre[r] = all_idle && to_maint[r] && to_pden[r] && cke_high[r];
       ref_pdx[r] = (power_q[r] == RefPowerDown) &&
           after(rank_pde_q[r], pp, pp, nck_t'(cfg_i.tim.cke));
       ref_srx[r] = (power_q[r] == RefSelfRefresh) &&
@@ -648,7 +668,7 @@ module opd_bank_timing_harness
       nck_t'(cfg_i.tim.ckesr) + nck_t'(pp)
   )) && (nck_t'(u_dut.u_conv.gap_rd_pden_o) == less_cycle(
       t_rd_pden + nck_t'(pr)
-  )) && (nck_t'(u_dut.u_conv.gap_wr_pden_o) == less_cycle(
+  )) && (nck_t'(u_dut.u_conv.gap_wra_pden_o) == less_cycle(
       t_wr + nck_t'(1) + nck_t'(pw)
   )) && (nck_t'(u_dut.u_conv.gap_rtw_o) == less_cycle(
       nck_t'(cfg_i.lat.rtw) + nck_t'(pr)
@@ -780,8 +800,12 @@ module opd_bank_timing_harness
         left(
             rank_rd_q[r], t_rd_pden + nck_t'(pr)
         ),
-        left(
-            rank_wr_q[r], t_wr + nck_t'(1) + nck_t'(pw))
+        longest(
+            left(
+                rank_wr_q[r], t_wr + nck_t'(pw)
+            ),
+            left(
+                rank_wra_q[r], t_wr + nck_t'(1) + nck_t'(pw)))
     ));
   end
 
