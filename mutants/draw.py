@@ -35,7 +35,7 @@ OPERATORS = [
 
 CONTROL = re.compile(
     r"valid|ready|state|busy|cnt|count|credit|grant|gnt|hold|mode|pick|free|full|"
-    r"empty|done|age|stall|hit|ack|req|en\b|_en_|lock|timer"
+    r"empty|done|age|stall|hit|ack|req|en\b|_en_|lock|timer|rst_ni|ok|ready|cnt|state"
 )
 
 
@@ -56,6 +56,9 @@ def candidates(path):
             continue
         if "assert" in code or "$" in code:
             continue
+        # Loop headers only change elaboration bounds
+        if re.search(r"^\s*for\s*\(", code):
+            continue
         for pattern, replacement in OPERATORS:
             if re.search(pattern, code):
                 new = re.sub(pattern, replacement, text, count=1)
@@ -66,6 +69,8 @@ def candidates(path):
 
 
 def shuf(items, seed):
+    if not items:
+        return []
     joined = "\n".join(items) + "\n"
     source = f"<(yes {seed})"
     result = subprocess.run(
@@ -83,6 +88,7 @@ def main():
         units[unit] = (int(count), test, files)
 
     seed = sys.argv[1] if len(sys.argv) > 1 else "opd"
+    only = set(sys.argv[2:])
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
     drawn_units = {row.split("\t")[1] for row in existing}
@@ -90,7 +96,7 @@ def main():
     rows = []
 
     for unit, (count, test, files) in units.items():
-        if unit in drawn_units:
+        if unit in drawn_units or (only and unit not in only):
             continue
         pool = {"control": [], "data": []}
         for path in files:
@@ -98,7 +104,11 @@ def main():
                 if (path, str(number)) not in taken:
                     pool[kind].append(f"{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}")
         half = (count + 1) // 2
-        picks = shuf(pool["control"], seed)[:half] + shuf(pool["data"], seed)[:count - half]
+        control = shuf(pool["control"], seed)
+        data = shuf(pool["data"], seed)
+        # A short class is filled from the other one
+        take_control = min(len(control), max(half, count - len(data)))
+        picks = control[:take_control] + data[:count - take_control]
         for pick in picks:
             rows.append(f"M{next_id:02d}\t{unit}\t{pick}\t{test}")
             next_id += 1

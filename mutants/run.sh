@@ -24,8 +24,13 @@ run_row() {
 import os, sys
 path, number = sys.argv[1], int(sys.argv[2])
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != os.environ["MUT_OLD"]:
-    sys.exit(1)
+target = os.environ["MUT_OLD"]
+if number > len(lines) or lines[number - 1].strip() != target:
+    # The line may have moved; it is gone only if its text is not unique
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == target]
+    if len(matches) != 1:
+        sys.exit(1)
+    number = matches[0]
 indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + os.environ["MUT_NEW"]
 open(path, "w").write("\n".join(lines))
