@@ -1,0 +1,21 @@
+#!/usr/bin/env python3
+# =============================================================================
+# apply.py : apply one table row to a copied source tree
+# =============================================================================
+"""Usage: apply.py FILE LINE OLD NEW. Exit 1 when the line is gone."""
+
+import sys
+
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+
+if number > len(lines) or lines[number - 1].strip() != old:
+    # A moved line is found by its text; it is gone only if the text is not unique
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == old]
+    if len(matches) != 1:
+        sys.exit(1)
+    number = matches[0]
+
+text = lines[number - 1]
+lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
