@@ -420,7 +420,8 @@ later than its response for writes.
      - Order free, except for the per-port response order of section 2.2
 
 Every read returns exactly the newest write that entered the write queue
-before the read entered the read queue. A read that finds a queued write to
+before the read entered the read queue. A read and a write that enter their
+queues in the same cycle count as the write first. A read that finds a queued write to
 its line is answered from the write queue and does not read the DRAM.
 
 6.3 Partial writes
@@ -440,8 +441,12 @@ Every accepted request completes within the bound of its class. A line starts
 aging when it enters its queue, and it is served ahead of every younger
 non-urgent request once its age passes the threshold of its class in the
 ``AGE`` registers. The bound of a read burst of n lines, from its AR handshake
-to its last R beat, is given below. A refresh of the rank in the interval adds
-``tRFC`` in controller cycles.
+to its last R beat, is given below, not counting cycles in which the master
+holds RREADY low. A port admits at most 32 lines of reads at a time (its
+reorder buffer), so a longer burst enters the queue in groups of 32, and each
+group can meet the full bound of its class. A refresh of the rank in the
+interval adds ``tRFC`` in controller cycles. Reads of one port return in AR
+order, so a burst also waits for the bursts before it on its port.
 
 .. list-table::
    :header-rows: 1
@@ -451,9 +456,9 @@ to its last R beat, is given below. A refresh of the rank in the interval adds
    * - Urgent read (one line)
      - 128 with DDR4-3200 timings and the reset values of ``AGE``
    * - Normal read
-     - ``AGE.read + 1024 + 2 n``
+     - ``ceil(n / 32) (AGE.read + 1024) + 2 n``
    * - Write (last W beat to B)
-     - ``AGE.write + 1024 + 2 n``
+     - ``ceil(n / 32) (AGE.write + 1024) + 2 n``
 
 6.5 Latency
 -----------
@@ -563,8 +568,9 @@ hold DRAM clock cycles (nCK).
      - L
    * - 0x03C
      - ``TURN``
-     - ``rtw`` 7:0 = 14, ``rtr_rank`` 15:8 = 6, ``wtw_rank`` 23:16 = 6,
-       ``wtr_rank`` 31:24 = 4
+     - CAS-to-CAS distances: ``rtw`` (RD to WR, any rank) 7:0 = 14,
+       ``rtr_rank`` (RD to RD, other rank) 15:8 = 6, ``wtw_rank`` (WR to WR,
+       other rank) 23:16 = 6, ``wtr_rank`` (WR to RD, other rank) 31:24 = 4
      - L
    * - 0x040
      - ``PHY``

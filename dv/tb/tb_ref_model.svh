@@ -218,7 +218,7 @@ class tb_ref_model;
     foreach (txn.versions[v]) txn.versions[v].b_cycle = txn.t_done;
     release_owner(txn);
 
-    bound = age_write + 1024 + 2 * txn.lines() +
+    bound = ((txn.lines() + 31) / 32) * (age_write + 1024) + 2 * txn.lines() +
         rfc_cycles * longint'(tb_log::refreshes - txn.ref_mark);
     bound = queued_bound(txn, bound, (txn.t_wlast > txn.t_addr) ? txn.t_wlast : txn.t_addr);
     if (latency > bound)
@@ -356,7 +356,7 @@ class tb_ref_model;
     end
 
     if (txn.urgent && txn.lines() == 1 && urgent_checked) bound = urgent_bound;
-    else bound = age_read + 1024 + 2 * txn.lines();
+    else bound = ((txn.lines() + 31) / 32) * (age_read + 1024) + 2 * txn.lines();
     bound += rfc_cycles * longint'(tb_log::refreshes - txn.ref_mark);
     bound = queued_bound(txn, bound, txn.t_addr);
     if (latency > bound)
