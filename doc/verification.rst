@@ -512,6 +512,220 @@ The stress variant of ``rand_4port`` (``+STRESS``, one page pair, 80% partial
 writes, 16 bursts open per port) was also run with seeds 9 and 27 outside the
 list. Both fail the read bound on bursts of more than 32 lines (62 lines in
 2330 cycles against 2172, 36 lines in 2145 against 2120). No other check
-failed in those runs. Refresh, ZQ calibration, power-down, self-refresh,
-scrub and alert replay are not built in the design, so no test covers them
-yet, and the device model runs with its refresh deadline check off.
+failed in those runs. Alert replay is not built in the design, so no test
+covers it yet. Refresh, ZQ calibration, power-down, self-refresh and scrub
+are covered by the tests of section 9, which run the device model with its
+refresh deadline check on.
+
+9. Maintenance, scrub and ordering tests
+========================================
+
+9.1 Maintenance watcher
+-----------------------
+
+The maintenance tests run the device model with ``check_refresh`` set. A
+watcher in ``tb_top`` samples the command counters of the device model at
+every falling clock edge and stamps each REF, ZQCS, PDE, PDX, SRE and SRX
+with its cycle. It also records the first read CAS after each SRX, the rising
+edges of ``dfi_lp_ctrl_req_o`` and ``dfi_lp_ctrl_ack_i``, and any SRX that
+comes while either of them was high in the cycle before.
+
+The refresh position of a rank is its REF count less the intervals elapsed
+on the grid of the device model. The largest position is the number of
+pulled-in refreshes and the smallest, negated, the number of postponed ones.
+Both must stay within 8 intervals of the refresh mode (8, 16 or 32 for 1x,
+2x and 4x). At the end of a test the REF count must lie within that limit of
+the elapsed intervals, and ``EVT4`` must agree with the REF commands seen on
+the DFI.
+
+Where a test shortens tREFI, the ``TIM5.refi`` field and the device
+configuration are shortened together, and tRFC keeps its DDR4-3200 value.
+
+9.2 Tests
+---------
+
+The tests are listed below. Every test also applies the common checks of
+section 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criterion beyond the common checks
+   * - ``refresh``
+     - Two ranks, 1x mode, tREFI 1560 nCK, random bursts on four ports for
+       12 intervals, the seed selects the page policy
+     - Postponed and pulled-in refreshes within 8, REF count within 8 of the
+       elapsed intervals, ``EVT4``
+   * - ``refresh_2x``, ``refresh_4x``
+     - One rank, 2x and 4x mode, tREFI 3120 nCK, random bursts for 12
+       intervals of 1x
+     - As ``refresh`` with limits of 16 and 32
+   * - ``refresh_idle``
+     - Two ranks, no traffic for 10 intervals of 12480 nCK
+     - Eight REF per rank within ``8 tRFC`` plus 400 cycles of the end of
+       initialization, never more than 8 ahead, exactly 8 ahead at some point
+   * - ``zq``
+     - Two ranks, ``ZQ.interval`` 1200 cycles, eight intervals idle, then ten
+       intervals of random bursts
+     - Idle ZQCS gaps between the interval and the interval plus tRFC plus
+       64 cycles, at least six per rank. Under traffic at least two per rank,
+       gaps between the interval and the interval plus nine refresh
+       intervals plus tRFC plus 64 cycles
+   * - ``powerdown``
+     - Two ranks, ``PWR.pd_idle`` 32, six rounds of random bursts and idle
+       gaps
+     - ``STATUS.rank_sleep`` reads 3 in every gap, at least one PDE per gap
+       and rank, every PDE but the last followed by PDX
+   * - ``selfrefresh``
+     - Two ranks, ``PWR.sr_idle`` 200, five rounds of random bursts and idle
+       gaps
+     - ``STATUS.rank_sleep`` reads 3 in every gap, one SRE per gap and rank,
+       as many SRX as SRE after the last burst, a DFI low-power request and
+       acknowledge per gap, no SRX during the handshake, first read at least
+       tXSDLL after SRX
+   * - ``selfref_queued``
+     - One rank, ``PWR.sr_idle`` 64, scrub over one page every 101 cycles with
+       correctable errors injected, 48 rounds of writes (full and partial)
+       and a read sent at a random offset in the self-refresh entry window
+     - Every write in the device after its round, some rounds sent in
+       self-refresh, every line in the device after the last scrub passes
+   * - ``scrub``
+     - A correctable error injected in a 16-line scrub range, interval 64,
+       four times, then an error outside the range
+     - Device holds the corrected code word after one pass, ``ECC_CE_CNT``
+       increases, log valid with ``scrub``, syndrome and address. The line
+       outside the range is left alone
+   * - ``scrub_ue_then_read``
+     - A double-bit error in one code word, a five-line scrub range around it,
+       then a demand read, three times
+     - ``ECC_UE_CNT`` increases and the log has ``ue`` and ``scrub``, the
+       device line is unchanged. The demand read returns SLVERR with RUSER on
+       the beat of the bad word only, counts one UE and logs it without
+       ``scrub``
+   * - ``refresh_urgent``
+     - One rank, tREFI 1560 nCK, ports 0 to 2 write random lines with 16
+       bursts open each, port 3 urgent with four reads open, for 14 intervals
+     - Refresh postponed to at least 7, never past 8, every urgent read that
+       spans a REF within ``128 + tRFC`` cycles
+   * - ``same_id_order``
+     - Open page policy. Read R1 (ID 5, port 0) of line L waits behind row
+       hits of another row of its bank from port 2. Port 1 writes V1 to L,
+       port 0 reads R2 (ID 5), port 1 writes V2, port 3 sends 56 writes.
+       Each step follows the address handshake of the one before by at
+       least 32 cycles. Eight rounds per seed
+     - R1 and R2 return in order, R1 returns V0 and R2 returns V1
+   * - ``urgent_chain``
+     - Port 0 urgent, port 2 keeps 12 reads open, port 1 writes W1 (full)
+       and W2 (partial) to L, then port 0 reads L. Sixteen rounds
+     - The read returns W2 merged over W1 within the urgent bound. The test
+       prints the largest latency and how often neither write had reached
+       the DFI when the read arrived
+   * - ``scrub_race``
+     - Scrub over eight lines every 24 cycles for 20,000 cycles, partial and
+       full writes and reads from four ports on the same lines, a bit flipped
+       in a settled line every 40 cycles
+     - Device equals the reference model on every line after two clean
+       passes, at least 10 errors injected
+
+9.3 Cover points
+----------------
+
+The maintenance tests print the figures below in ``MEASURE`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - Refresh postponed to the limit of 1x, 2x and 4x
+     - ``refresh``, ``refresh_2x``, ``refresh_4x``, ``refresh_urgent``
+   * - Refresh pulled in to the limit
+     - ``refresh_idle``
+   * - Urgent read across a forced REF
+     - ``refresh_urgent``
+   * - ZQCS alone on an idle rank and after a REF under traffic
+     - ``zq``
+   * - Power-down entry and exit, ``STATUS.rank_sleep``
+     - ``powerdown``
+   * - Self-refresh entry and exit, DFI low-power handshake, read after SRX
+     - ``selfrefresh``
+   * - Writes sent while the rank is in self-refresh, SRE just after writes
+       were sent
+     - ``selfref_queued``
+   * - Scrub writeback of a correctable error, scrub of an uncorrectable
+       error, scrub writeback racing AXI writes
+     - ``scrub``, ``scrub_ue_then_read``, ``scrub_race``
+   * - Older same-ID read still waiting after a newer same-line write
+     - ``same_id_order``
+   * - Urgent read meeting an unissued full and partial write
+     - ``urgent_chain``
+
+9.4 Results
+-----------
+
+The results of the last run are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``refresh``
+     - Pass
+     - Ranks 0 and 1: 6 and 8 REF over 14 intervals, at most 8 postponed
+       and 2 pulled in
+   * - ``refresh_2x``, ``refresh_4x``
+     - Pass
+     - 11 REF over 26 intervals (16 postponed), 19 REF over 51 intervals (32
+       postponed)
+   * - ``refresh_idle``
+     - Pass
+     - 8 REF per rank in the first 1520 cycles, 18 REF per rank over 10
+       intervals
+   * - ``zq``
+     - Pass
+     - Idle gaps 1208 to 1339 cycles, busy gaps 1551 to 1566 cycles
+       (interval 1200)
+   * - ``powerdown``
+     - Pass
+     - 6 and 7 PDE with as many PDX, ``rank_sleep`` in 6 of 6 gaps, read at
+       most 802 cycles
+   * - ``selfrefresh``
+     - Pass
+     - 5 SRE and 5 SRX per rank, 5 low-power handshakes, first read 1028 nCK
+       after SRX (tXSDLL 1024)
+   * - ``selfref_queued``
+     - Pass
+     - 6 SRE, writes sent in self-refresh 6 times, 42 errors scrubbed or
+       overwritten
+   * - ``scrub``
+     - Pass
+     - ``ECC_CE_CNT`` rises by 2 per scrubbed error
+   * - ``scrub_ue_then_read``
+     - Pass
+     - UE logged by the scrubber 100 to 240 cycles after enable
+   * - ``refresh_urgent``
+     - Pass
+     - Urgent read at most 202 cycles, 28 of 551 spanned a REF (limit 268)
+   * - ``same_id_order`` seeds 1 to 3
+     - Pass
+     - R1 still waiting after the B of V1 in 8 of 8 rounds
+   * - ``urgent_chain``
+     - Fail
+     - Urgent read behind W1 and W2 up to 154 cycles (bound 128), 8 of 16
+       rounds over the bound
+   * - ``scrub_race``
+     - Pass
+     - 231 errors injected, ``ECC_CE_CNT`` rose by 382
+
+``ECC_CE_CNT`` rises by two for each error found by the scrubber, because the
+read-modify-write of the scrub writeback reads the line again before it is
+rewritten. The specification does not say whether that second read counts.
+
+``urgent_chain`` fails the urgent bound of the specification (section 6.4).
+The urgent read finds W2, a partial write that has not been merged, queued
+behind W1, so it must wait for the read-modify-write of W2. The
+specification gives no exception to the 128-cycle bound for that case.

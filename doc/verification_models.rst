@@ -216,7 +216,11 @@ command while RESET_n is low or before CKE has risen.
 When ``check_refresh`` is set, the rank counts tREFI intervals (divided by the
 refresh mode) from the end of initialization, stops counting in
 self-refresh, and reports more than 8 postponed or 8 pulled-in refreshes
-(16 or 32 in the 2x and 4x modes).
+(16 or 32 in the 2x and 4x modes). Postponed refreshes are counted against
+the elapsed intervals rounded down and pulled-in ones against the count
+rounded up, because the controller may start its own interval grid anywhere
+within the first interval. Postponed refreshes carry over self-refresh, and
+pulled-in ones are dropped at SRX.
 
 9.4 CA parity
 -------------

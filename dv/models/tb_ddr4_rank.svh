@@ -66,6 +66,7 @@ class tb_ddr4_rank;
   longint        ref_start_t;
   longint        refs_done;
   longint        sr_enter_t;
+  longint        sr_elapsed;
   bit            late_reported;
 
   // counters
@@ -233,6 +234,9 @@ class tb_ddr4_rank;
   // Refresh deadline
   // ===========================================================================
 
+  // The controller may place its interval grid anywhere within the first
+  // interval, so pulled-in refreshes are counted against the rounded-up
+  // interval count and postponed ones against the rounded-down count.
   local function void refresh_check(longint t, bit is_ref);
     longint interval;
     longint elapsed;
@@ -243,7 +247,7 @@ class tb_ddr4_rank;
     limit    = 8 * cfg.ref_mode;
     if (is_ref) begin
       late_reported = 0;
-      if (refs_done - elapsed > limit)
+      if (refs_done - (t - ref_start_t + interval - 1) / interval > limit)
         fail(t, $sformatf("more than %0d refreshes pulled in", limit));
     end else if (elapsed - refs_done > limit && !late_reported) begin
       late_reported = 1;
@@ -428,8 +432,15 @@ class tb_ddr4_rank;
         refs_done++;
         refresh_check(cmd.t, 1);
       end
-      CmdSre: sr_enter_t = cmd.t;
-      CmdSrx: if (state == StReady) ref_start_t += cmd.t - sr_enter_t;
+      CmdSre: begin
+        sr_enter_t = cmd.t;
+        sr_elapsed = (cmd.t - ref_start_t) / (cfg.refi / cfg.ref_mode);
+      end
+      // Postponed refreshes carry over self-refresh, pulled-in ones do not
+      CmdSrx: begin
+        if (state == StReady) ref_start_t += cmd.t - sr_enter_t;
+        if (refs_done > sr_elapsed) refs_done = sr_elapsed;
+      end
       default: ;
     endcase
 

@@ -403,6 +403,7 @@ endtask
 `include "tb_tests_order.svh"
 `include "tb_tests_error.svh"
 `include "tb_tests_perf.svh"
+`include "tb_tests_maint.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -424,6 +425,20 @@ task automatic run_test(string name);
     "urgent_bound":   test_urgent_bound();
     "rand_bw":        test_rand_bw();
     "tb_selfcheck":   test_tb_selfcheck();
+    "refresh":            test_refresh(1);
+    "refresh_2x":         test_refresh(2);
+    "refresh_4x":         test_refresh(4);
+    "refresh_idle":       test_refresh_idle();
+    "zq":                 test_zq();
+    "powerdown":          test_powerdown();
+    "selfrefresh":        test_selfrefresh();
+    "selfref_queued":     test_selfref_queued();
+    "scrub":              test_scrub();
+    "scrub_ue_then_read": test_scrub_ue_then_read();
+    "refresh_urgent":     test_refresh_urgent();
+    "same_id_order":      test_same_id_order();
+    "urgent_chain":       test_urgent_chain();
+    "scrub_race":         test_scrub_race();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
