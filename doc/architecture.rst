@@ -55,6 +55,10 @@ struct ``opd_cfg_t`` and every struct passed between units are defined in
        data
    * - ``opd_rd_path``
      - In-flight reads, read DBI, ECC correct and detect, return routing
+   * - ``opd_maint``
+     - Refresh, ZQ calibration, power-down and self-refresh per rank
+   * - ``opd_scrub``
+     - Patrol scrubber
    * - ``opd_regs``
      - APB4 registers, configuration, status, error logs, counters,
        interrupts
