@@ -729,3 +729,209 @@ rewritten. The specification does not say whether that second read counts.
 The urgent read finds W2, a partial write that has not been merged, queued
 behind W1, so it must wait for the read-modify-write of W2. The
 specification gives no exception to the 128-cycle bound for that case.
+
+10. Queue unit testbench
+========================
+
+10.1 Design
+-----------
+
+The queue unit testbench ``tb_cmd_queue`` (``dv/unit/cmd_queue``) places
+``opd_cmd_queue``, ``opd_scheduler`` and ``opd_bank_timing`` with the wiring
+of ``opd_top`` and stands in for every other unit around them. It writes
+lines straight into the queues as ``opd_rq_ins_t`` and ``opd_wq_ins_t`` and
+models the write data path from the ``issue`` bundle. Every check is made on
+the issue stream and the queue ports, so no internal signal of the three
+modules is read. ``rows`` of the timing unit serves only as a cross-check of
+the testbench's own open-row shadow.
+
+The stand-ins behave as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stand-in
+     - Behaviour
+   * - Arbiter
+     - At most one read and one write per cycle, the write ordered first. A
+       normal read needs ``rq_free`` above 8, an urgent read above 0, a write
+       ``wq_free`` above 0. Random tests insert in on and off periods of
+       random length
+   * - ``wdb_stall``
+     - No write in the cycle of a ``merge_done`` and the cycle before it
+   * - ``wdb_read_done``
+     - 2 cycles after a ``CasWr`` or ``CasFwd`` in ``issue``, with
+       ``idx = tag.widx``
+   * - ``merge_done``, ``merge_pop``
+     - Both, ``RdRet + ALERT.window + 3`` cycles after an RMW read
+       (``CasRd`` with ``tag.dst == DstMerge``) in ``issue``, which is 28
+       cycles at DDR4-3200
+   * - Initialization
+     - ``init_busy`` high for 5 cycles after reset, ``init_cmd`` idle
+   * - Maintenance
+     - ``mnt_req`` idle and ``mnt_hold`` low except in ``maint``.
+       ``quiesce_req`` low
+
+The configuration is either the register reset values (DDR4-3200, closed
+pages) or a random set of small timings that keeps the phase equations, with
+random page policies, watermarks, aging thresholds, alert window and one or
+two ranks.
+
+10.2 Checks
+-----------
+
+A line is given a version by every write inserted into the write queue, and
+a write counts as applied to the DRAM when its write CAS is in ``issue``. A
+read inserted in a cycle expects the newest write inserted up to that cycle.
+The checks are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - DRAM read
+     - A ``CasRd`` to ``DstPort`` finds the expected version applied, so it
+       comes after the write CAS of every older write to its line and before
+       that of every younger one
+   * - Forward
+     - A ``CasFwd`` names in ``tag.widx`` the entry of the newest older write
+       to its line, which still owns the slot. A partial write has had its
+       ``merge_done``
+   * - RMW read
+     - Exactly one per partial write. It finds the version of the previous
+       write to the line applied
+   * - Write order
+     - Write CASs of one line issue in insertion order, a partial write's
+       after its ``merge_done``
+   * - Nothing lost or duplicated
+     - Every read is picked exactly once, found by its port and slot tag,
+       and every entry issues exactly one write CAS. A tag is reused only
+       after every other free tag
+   * - Slot reuse
+     - ``wq_ins_idx`` never names an entry with its write CAS, merge or WDB
+       read still to come
+   * - Free counts
+     - Never above the depth less the entries not yet picked, and 64 for
+       both queues 400 cycles after the last pick
+   * - Bound
+     - A read is picked within ``4 AGE.read + 1000`` cycles
+       (``AGE.urgent`` for an urgent read), a write CAS within
+       ``4 AGE.write + 1000``
+   * - Commands
+     - A CAS goes to an open bank at its row, at least tRCD after the ACT.
+       An ACT goes to a closed bank, at least tRP after a PRE and tRFC after
+       a REF. One bundle never touches a bank twice. REF only with every bank
+       of its rank closed. No maintenance command without a request, and a
+       granted command is in the next ``issue``
+   * - Hold
+     - No ACT or CAS to a held rank from the second cycle of the hold
+   * - Open rows
+     - The shadow equals ``rows`` after every bundle
+
+Each run prints the longest pick wait per class (``MEASURE``), and a
+``NOTE`` for every urgent read picked more than 112 cycles after insertion.
+``+PLANT`` corrupts the observed copy of ``issue`` once (a read CAS dropped,
+a write CAS repeated, a forward's ``widx`` changed, an ACT row changed), and
+each run with a planted fault must fail.
+
+10.3 Tests
+----------
+
+The tests are listed in the table below. Each directed case is repeated over
+a range of offsets or states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``r1_chain``, ``r1_chain_urgent``, ``r1_halves``
+     - Full W1, partial W2 and read R of one line with nothing else queued,
+       with R normal or urgent, and with W1 also partial
+   * - ``urgent_chain``
+     - Full, partial and full write to one line, then an urgent read of the
+       line between two streams of 24 normal reads
+   * - ``r5_retire``
+     - Write of X, then a read of X together with a write to another line
+       at every offset from 0 to ``RdRet + window + 12`` cycles after the
+       write CAS, then three more writes that take freed slots
+   * - ``p1``, ``p2``, ``p3``, ``o1``
+     - The stimulus of the ordering model cases of the same names, with the
+       insertion of the last request swept over the replay window. ``o1``
+       also places an older DRAM read of the line, so that a forward holds
+       W1
+   * - ``s2``
+     - Read R1, write W and read R2 of one line, with the bank open at
+       another row, a queue of other writes, and R1 urgent or not
+   * - ``lone``
+     - One write, then one read, on an idle queue in each bank group
+   * - ``maint``
+     - Random traffic, with rank 0 held four times for PREA and REF
+   * - ``rand``
+     - 4,000 random reads and writes over a small pool of lines, 5 to 40%
+       partial writes, up to 15% urgent
+
+10.4 Running the tests
+----------------------
+
+``dv/unit/cmd_queue/run.sh [build folder]`` builds the testbench with
+Verilator (``--binary --timing --assert``) and runs every case of its list,
+then the four planted faults. It prints one PASS or FAIL line per case with
+its ``MEASURE`` lines and ends with ``N passed, N failed``. It exits non-zero
+on any failure.
+
+10.5 Results
+------------
+
+The results of the last run are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``r1_chain``, ``r1_chain_urgent``, ``r1_halves``, seed 1 and random
+       timings seed 11
+     - Pass
+     - Read forwarded from W2 46 to 78 cycles after insertion
+   * - ``urgent_chain``
+     - Pass
+     - Urgent read picked after 4 to 102 cycles
+   * - ``r5_retire``, ``p3``
+     - Pass
+     - 15 forwards and 23 DRAM reads over the sweep
+   * - ``p1``, ``p2``, ``o1``, ``s2``, seeds 1 and 13 to 16
+     - Pass
+     - ``p2`` gives W1's slot to W3 in 7 rounds
+   * - ``maint``
+     - Pass
+     - 4 PREA and 4 REF granted and issued
+   * - ``rand`` seeds 1 to 9
+     - Pass
+     - Longest waits 1,246 cycles for a read, 2,224 for a write, 492 for an
+       urgent forward
+   * - ``lone`` seeds 1 and 2, seed 12 with tRAS 20
+     - Pass
+     - 
+   * - ``lone`` seed 12, ``r5_retire`` seed 12
+     - Fail
+     - A lone request never issues
+   * - Four planted faults
+     - Pass
+     - Each reported
+
+``lone`` seed 12 runs with tRAS 5, tRCD 3 and tRP 5. A lone write to an idle
+bank gets its ACT, but the scheduler precharges the bank in the next bundle,
+before the write CAS, and opens it again two cycles later. The cycle repeats
+without end, and a lone read behaves the same way. The same configuration
+with tRAS 20 passes, so the PRE is released by the short tRAS before the
+write is seen as a row hit.
+
+Urgent reads that forward from a partial write wait for the older writes to
+the line, the RMW read and the merge. They are picked up to 492 cycles after
+insertion in ``rand`` seed 2, which is within the bound above but longer than
+the 128-cycle urgent bound of the specification (section 6.4). The ``o1``
+sweep did not reach the state in which W2 has left the queue while W1 is
+still held, so that case is covered by stimulus only.
