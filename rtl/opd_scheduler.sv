@@ -394,7 +394,11 @@ module opd_scheduler
 
       // A row with a queued hit that can issue stays open, unless an urgent
       // or aged miss needs the bank and none of those hits is aged.
+      // The miss flag of a candidate can lag the ACT of the previous bundle
+      // by a cycle. The open-row table is checked here as well so that a
+      // short tRAS never lets that stale flag close the row it just opened.
       pre_ok[m] = common && ready_i.pre[bank] && !cas_banks[bank] &&
+                  rows_i.open[bank] && (rows_i.row[bank] != miss_cand[m].daddr.row) &&
                   (!hit_dir[bank] ||
                    (favored && !cand_i.hit_aged[bank]) ||
                    (miss_cand[m].prio == PrioAgedUrgent));
