@@ -36,6 +36,7 @@ lint:
 
 test:
 	dv/unit/bank_timing/run.sh $(BUILD)/unit_bank_timing
+	dv/unit/cmd_queue/run.sh $(BUILD)/unit_cmd_queue
 	BUILD_DIR=$(BUILD)/tb JOBS=$(JOBS) dv/run_tests.sh
 
 # -----------------------------------------------------------------------------
