@@ -656,7 +656,7 @@ hold DRAM clock cycles (nCK).
      - L
    * - 0x098
      - ``ALERT``
-     - ``window`` 7:0 = 16, ``retry`` 11:8 = 3
+     - ``window`` 7:0 = 10, ``retry`` 11:8 = 3
      - L
    * - 0x09C
      - ``ODT``
@@ -693,6 +693,14 @@ hold DRAM clock cycles (nCK).
    * - 0x0E0
      - ``ALERT_CNT``
      - ``count`` 31:0 (read only, saturating)
+     - 
+   * - 0x0E4
+     - ``ALERT_LOG``
+     - Written at the end of each recovery: ``lost`` 5:0 (commands marked
+       lost), ``ranks`` 9:8 (ranks that received a command in the window),
+       ``alerts`` 15:12 (alerts seen during the recovery), ``first`` 19:16
+       (first lost command: 1 RD, 2 WR, 3 ACT, 4 PRE, 5 PREA, 6 REF, 7 MRS,
+       8 ZQCS, 9 ZQCL, 10 PDE, 11 PDX, 12 SRE, 13 SRX) (read only)
      - 
    * - 0x0E8
      - ``INIT_WAIT``

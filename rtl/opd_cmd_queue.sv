@@ -34,6 +34,8 @@ module opd_cmd_queue
     // Write data path events
     input opd_widx_t merge_done_i,
     input opd_widx_t wdb_read_done_i,
+    input logic      retire_hold_i,
+    input logic      replay_busy_i,
 
     // Rank activity for refresh and power states
     output logic [MaxRanks-1:0] rank_pending_o,
@@ -213,6 +215,8 @@ module opd_cmd_queue
       .ctl_i          (ctl_i),
       .merge_done_i   (merge_done_i),
       .wdb_read_done_i(wdb_read_done_i),
+      .retire_hold_i  (retire_hold_i),
+      .replay_busy_i  (replay_busy_i),
       .wr_cas_o       (cand_o.wr_cas),
       .rmw_cas_o      (cand_o.rmw_cas),
       .miss_o         (cand_o.wq_miss),

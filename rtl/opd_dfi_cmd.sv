@@ -28,10 +28,7 @@ module opd_dfi_cmd
   output logic [DfiPhases-1:0][MaxRanks-1:0]     dfi_cke_o,
   output logic [DfiPhases-1:0][MaxRanks-1:0]     dfi_odt_o,
   output logic [DfiPhases-1:0]                   dfi_reset_n_o,
-  output logic [DfiPhases-1:0]                   dfi_parity_in_o,
-  input  logic [DfiPhases-1:0]                   dfi_alert_n_i,
-
-  output logic                                   alert_o
+  output logic [DfiPhases-1:0]                   dfi_parity_in_o
 );
 
   // DDR4 address pins that carry command bits
@@ -99,12 +96,6 @@ module opd_dfi_cmd
   logic [DfiPhases-1:0][MaxRanks-1:0]    cs_n_d;
   logic [DfiPhases-1:0]                  parity_d;
   logic [DfiPhases-1:0][NumSlots-1:0]    phase_use;
-
-  logic                                  alert_n_q;
-  logic                                  alert_n_prev_q;
-  logic                                  alert_seen_q;
-  logic                                  alert_low;
-  logic                                  alert_q;
 
   // ===========================================================================
   // Command encoding
@@ -290,50 +281,6 @@ module opd_dfi_cmd
   end
 
   // ===========================================================================
-  // Alert
-  // ===========================================================================
-
-  // ALERT_n counts only after two low samples in a row, and each low
-  // period gives one pulse.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alert_n_q      <= 1'b1;
-      alert_n_prev_q <= 1'b1;
-      alert_seen_q   <= 1'b0;
-      alert_q        <= 1'b0;
-    end else begin
-      alert_n_q      <= &dfi_alert_n_i;
-      alert_n_prev_q <= alert_n_q;
-      alert_seen_q   <= alert_low;
-      alert_q        <= alert_low && !alert_seen_q;
-    end
-  end
-
-  assign alert_low = !alert_n_q && !alert_n_prev_q;
-  assign alert_o   = alert_q;
-
-  // ===========================================================================
-  // Command history
-  // ===========================================================================
-
-  // Alert replay will read the history, so its debug port is idle until then
-  // verilator lint_off PINCONNECTEMPTY
-  opd_cmd_history u_history (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .issue_i       (issue_i),
-    .cas_phase_i   (slot[SlotCas].phase),
-    .act_phase_i   (cfg_i.phy.act_phase),
-    .mc_phase_i    (cfg_i.phy.pre_phase),
-    .head_o        (),
-    .full_o        (),
-    .read_i        (1'b0),
-    .read_index_i  ('0),
-    .read_record_o ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -367,9 +314,6 @@ module opd_dfi_cmd
   a_act_needs_cke :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_i.act.valid |-> cke_state_q[issue_i.act.daddr.rank]);
-
-  a_alert_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alert_o |=> !alert_o);
 `endif
 // verilog_format: on
 

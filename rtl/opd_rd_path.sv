@@ -28,6 +28,9 @@ module opd_rd_path
   input logic                 fwd_valid_i,
   input logic [CodeLineW-1:0] fwd_data_i,
 
+  // Alert mark, one cycle after the first low ALERT_n sample
+  input logic lost_mark_i,
+
   // Returned lines and ECC events
   output opd_rret_t    rret_o,
   output opd_ecc_evt_t ecc_evt_o
@@ -46,12 +49,18 @@ module opd_rd_path
   localparam int unsigned FwdPtrW = $clog2(FwdDepth);
   localparam int unsigned FwdCntW = $clog2(FwdDepth + 1);
   localparam int unsigned MinWrEn = 3;
+  localparam int unsigned HoldDepth = 16;
+  localparam int unsigned HoldPtrW = $clog2(HoldDepth);
+  localparam int unsigned RawLineW = CodeLineW + DbiLineW;
 
+  // ret is the cycle of the DFI data, rel the cycle the line moves on
   typedef struct packed {
     opd_rtag_t        tag;
     opd_daddr_t       daddr;
     logic             fwd;
+    logic [TimeW-1:0] stamp;
     logic [TimeW-1:0] ret;
+    logic [TimeW-1:0] rel;
   } flight_t;
 
   function automatic logic [FlightPtrW-1:0] flight_ptr_inc(logic [FlightPtrW-1:0] ptr);
@@ -74,6 +83,10 @@ module opd_rd_path
   logic [LatCntW-1:0] rd_en_pos_q;
   logic [LatCntW-1:0] rd_ret_q;
   logic [LatCntW-1:0] wr_en_q;
+  logic [  TimeW-1:0] window_q;
+  logic [  TimeW-1:0] hold_q;
+  logic               hold_en_q;
+  logic [  TimeW-1:0] rd_rel_q;
 
   assign rd_lat_sum = {1'b0, cfg_i.phy.rddata_en} + (LatW + 1)'(cfg_i.phy.rd_phase);
   assign wr_lat_sum = {1'b0, cfg_i.phy.phy_wrlat} + (LatW + 1)'(cfg_i.phy.wr_phase);
@@ -81,15 +94,31 @@ module opd_rd_path
   assign wr_en_lat  = LatCntW'(1) + LatCntW'(wr_lat_sum >> 2);
   assign rd_ret_lat = rd_en_lat + LatCntW'(cfg_i.phy.phy_rdlat);
 
+  // A line is released once its CAS is older than the alert window, so a line
+  // that returns earlier waits hold_q cycles. With the usual window the hold
+  // is zero and the line takes the direct path.
+  logic [TimeW-1:0] hold_d;
+
+  assign hold_d = (window_q > TimeW'(rd_ret_q) + TimeW'(1)) ?
+                  window_q - TimeW'(rd_ret_q) - TimeW'(1) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_en_pos_q <= '0;
       rd_ret_q    <= '0;
       wr_en_q     <= '0;
+      window_q    <= '0;
+      hold_q      <= '0;
+      hold_en_q   <= 1'b0;
+      rd_rel_q    <= '0;
     end else begin
       rd_en_pos_q <= rd_en_lat - 1'b1;
       rd_ret_q    <= rd_ret_lat;
       wr_en_q     <= wr_en_lat;
+      window_q    <= TimeW'(cfg_i.feat.alert_window);
+      hold_q      <= hold_d;
+      hold_en_q   <= hold_q != '0;
+      rd_rel_q    <= TimeW'(rd_ret_q) + hold_q;
     end
   end
 
@@ -125,61 +154,122 @@ module opd_rd_path
   // In-flight FIFO
   // ===========================================================================
 
-  // Every entry carries the cycle stamp of its return slot, I+RdRet
+  // Entries are stamped with their issue cycle I. The arrival pointer walks
+  // the entries at their DFI data, the read pointer releases them.
   logic    [        TimeW-1:0] now_q;
   logic                        flight_push;
   logic                        flight_pop;
   flight_t                     flight_new;
   flight_t [InflightDepth-1:0] flight_q;
+  logic    [InflightDepth-1:0] lost_q;
   logic    [   FlightPtrW-1:0] flight_wr_ptr_q;
   logic    [   FlightPtrW-1:0] flight_rd_ptr_q;
+  logic    [   FlightPtrW-1:0] arrive_ptr_q;
   logic    [   FlightCntW-1:0] flight_count_q;
+  logic    [   FlightCntW-1:0] arrive_count_q;
+  // Each pointer reads only the fields of its own step
+  // verilator lint_off UNUSEDSIGNAL
   flight_t                     head;
-  logic                        slot;
+  flight_t                     arrive_head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        arrive;
+  logic                        depart;
+
+  // A DRAM read issued no more than the window before the mark is lost
+  function automatic logic lost_by_mark(logic mark, logic fwd, logic [TimeW-1:0] stamp,
+                                        logic [TimeW-1:0] now, logic [TimeW-1:0] window);
+    return mark && !fwd && (TimeW'(now - stamp) <= window);
+  endfunction
 
   assign flight_push      = issue_i.cas.valid &&
                             (issue_i.cas.kind == CasRd || issue_i.cas.kind == CasFwd);
   assign flight_new.tag = issue_i.cas.tag;
   assign flight_new.daddr = issue_i.cas.daddr;
   assign flight_new.fwd = issue_i.cas.kind == CasFwd;
+  assign flight_new.stamp = now_q;
   assign flight_new.ret = now_q + TimeW'(rd_ret_q);
+  assign flight_new.rel = now_q + rd_rel_q;
+
+  assign arrive_head = flight_q[arrive_ptr_q];
+  assign arrive = (arrive_count_q != '0) && (arrive_head.ret == now_q);
 
   assign head = flight_q[flight_rd_ptr_q];
-  assign slot = (flight_count_q != '0) && (head.ret == now_q);
-  assign flight_pop = slot;
+  assign depart = (flight_count_q != '0) && (head.rel == now_q);
+  assign flight_pop = depart;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q           <= '0;
       flight_q        <= '0;
+      lost_q          <= '0;
       flight_wr_ptr_q <= '0;
       flight_rd_ptr_q <= '0;
+      arrive_ptr_q    <= '0;
       flight_count_q  <= '0;
+      arrive_count_q  <= '0;
     end else begin
       now_q <= now_q + 1'b1;
+      for (int unsigned j = 0; j < InflightDepth; j++) begin
+        if (lost_by_mark(lost_mark_i, flight_q[j].fwd, flight_q[j].stamp, now_q, window_q)) begin
+          lost_q[j] <= 1'b1;
+        end
+      end
       if (flight_push) begin
         flight_q[flight_wr_ptr_q] <= flight_new;
+        lost_q[flight_wr_ptr_q]   <= lost_mark_i && !flight_new.fwd;
         flight_wr_ptr_q           <= flight_ptr_inc(flight_wr_ptr_q);
+      end
+      if (arrive) begin
+        arrive_ptr_q <= flight_ptr_inc(arrive_ptr_q);
       end
       if (flight_pop) begin
         flight_rd_ptr_q <= flight_ptr_inc(flight_rd_ptr_q);
       end
       flight_count_q <= flight_count_q + FlightCntW'(flight_push) - FlightCntW'(flight_pop);
+      arrive_count_q <= arrive_count_q + FlightCntW'(flight_push) - FlightCntW'(arrive);
     end
   end
+
+  // ===========================================================================
+  // Hold buffer
+  // ===========================================================================
+
+  // Raw DRAM lines wait here between arrival and release while the hold is
+  // non-zero. At most hold_q + 1 lines are inside, so the flight index
+  // modulo HoldDepth never collides.
+  logic                hold_we;
+  logic                hold_re;
+  logic [RawLineW-1:0] hold_rdata;
+
+  assign hold_we = hold_en_q && arrive && !arrive_head.fwd;
+  assign hold_re = hold_en_q && depart && !head.fwd;
+
+  opd_ram_1r1w #(
+    .Width(RawLineW),
+    .Depth(HoldDepth)
+  ) u_hold_buf (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (hold_we),
+    .waddr_i(arrive_ptr_q[HoldPtrW-1:0]),
+    .wdata_i({dfi_rddata_dbi_n_i, dfi_rddata_i}),
+    .re_i   (hold_re),
+    .raddr_i(flight_rd_ptr_q[HoldPtrW-1:0]),
+    .rdata_o(hold_rdata)
+  );
 
   // ===========================================================================
   // Forward buffer
   // ===========================================================================
 
-  // Forwarded lines wait here from I+WrEn until their return slot I+RdRet
+  // Forwarded lines wait here from I+WrEn until their release
   logic                 fwd_re;
   logic [CodeLineW-1:0] fwd_rdata;
   logic [  FwdPtrW-1:0] fwd_wr_ptr_q;
   logic [  FwdPtrW-1:0] fwd_rd_ptr_q;
   logic [  FwdCntW-1:0] fwd_count_q;
 
-  assign fwd_re = slot && head.fwd;
+  assign fwd_re = depart && head.fwd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,6 +307,8 @@ module opd_rd_path
 
   logic                       in_valid_q;
   logic                       in_fwd_q;
+  logic                       in_lost_q;
+  logic       [    TimeW-1:0] in_stamp_q;
   opd_rtag_t                  in_tag_q;
   opd_daddr_t                 in_daddr_q;
   logic       [CodeLineW-1:0] in_data_q;
@@ -226,12 +318,18 @@ module opd_rd_path
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
       in_fwd_q   <= 1'b0;
+      in_lost_q  <= 1'b0;
+      in_stamp_q <= '0;
       in_tag_q   <= '0;
       in_daddr_q <= '0;
     end else begin
-      in_valid_q <= slot;
-      in_fwd_q   <= head.fwd;
-      in_tag_q   <= head.tag;
+      in_valid_q <= depart;
+      in_fwd_q <= head.fwd;
+      in_lost_q <= lost_q[flight_rd_ptr_q] || lost_by_mark(
+          lost_mark_i, head.fwd, head.stamp, now_q, window_q
+      );
+      in_stamp_q <= head.stamp;
+      in_tag_q <= head.tag;
       in_daddr_q <= head.daddr;
     end
   end
@@ -247,6 +345,8 @@ module opd_rd_path
   // DBI decode and ECC correct
   // ===========================================================================
 
+  logic [CodeLineW-1:0]             raw_data;
+  logic [ DbiLineW-1:0]             raw_dbi_n;
   logic [CodeLineW-1:0]             dbi_data;
   logic [CodeLineW-1:0]             code_line;
   logic [    LineW-1:0]             corrected;
@@ -255,12 +355,14 @@ module opd_rd_path
   logic [ BurstLen-1:0][CheckW-1:0] word_syndrome;
   logic [   CheckW-1:0]             first_syndrome;
 
+  assign {raw_dbi_n, raw_data} = hold_en_q ? hold_rdata : {in_dbi_n_q, in_data_q};
+
   opd_dbi_dec #(
     .Lanes(DbiLineW)
   ) u_dbi_dec (
     .enable_i(cfg_i.feat.rd_dbi),
-    .data_i  (in_data_q),
-    .dbi_n_i (in_dbi_n_q),
+    .data_i  (raw_data),
+    .dbi_n_i (raw_dbi_n),
     .data_o  (dbi_data)
   );
 
@@ -291,6 +393,7 @@ module opd_rd_path
   // ===========================================================================
 
   logic                        keep;
+  logic                        lost;
   logic                        ret_valid_q;
   opd_rtag_t                   ret_tag_q;
   opd_daddr_t                  ret_daddr_q;
@@ -299,7 +402,9 @@ module opd_rd_path
   logic         [BurstLen-1:0] ret_ce_q;
   opd_ecc_evt_t                evt_q;
 
-  assign keep = in_valid_q && in_tag_q.dst != DstDrop;
+  // A lost line is dropped with its ECC event, and its replay returns it
+  assign lost = in_lost_q || lost_by_mark(lost_mark_i, in_fwd_q, in_stamp_q, now_q, window_q);
+  assign keep = in_valid_q && in_tag_q.dst != DstDrop && !lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,15 +450,15 @@ module opd_rd_path
   // The PHY latency is fixed, so a burst outside its slot is a broken setup
   a_rddata_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dfi_rddata_valid_i == {DfiPhases{slot && !head.fwd}})
+    dfi_rddata_valid_i == {DfiPhases{arrive && !arrive_head.fwd}})
   else $fatal(1, "dfi_rddata_valid %b outside the expected return slot", dfi_rddata_valid_i);
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flight_push |->
       wr_en_q >= LatCntW'(MinWrEn) && rd_ret_q >= wr_en_q + LatCntW'(2) &&
-      rd_ret_q - wr_en_q < LatCntW'(FwdDepth))
-  else $fatal(1, "PHY latencies out of range, WrEn %0d RdRet %0d", wr_en_q, rd_ret_q);
+      rd_rel_q - TimeW'(wr_en_q) < TimeW'(FwdDepth) && hold_q < TimeW'(HoldDepth))
+  else $fatal(1, "latencies out of range, WrEn %0d RdRet %0d hold %0d", wr_en_q, rd_ret_q, hold_q);
 
   a_flight_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -362,8 +467,19 @@ module opd_rd_path
 
   a_flight_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flight_count_q != '0 |-> TimeW'(head.ret - now_q) <= TimeW'(MaxRdRet))
-  else $fatal(1, "in-flight head missed its return slot");
+    flight_count_q != '0 |-> TimeW'(head.rel - now_q) <= TimeW'(MaxRdRet) + hold_q)
+  else $fatal(1, "in-flight head missed its release");
+
+  a_arrive_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    arrive_count_q != '0 |-> TimeW'(arrive_head.ret - now_q) <= TimeW'(MaxRdRet))
+  else $fatal(1, "in-flight entry missed its return slot");
+
+  a_arrive_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_count_q <= flight_count_q);
+
+  a_forward_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_q && in_fwd_q |-> !lost);
 
   logic [MaxCasLat:0] en_busy;
   assign en_busy = {1'b0, en_sched_q};
@@ -374,12 +490,13 @@ module opd_rd_path
 
   // At most one line per cycle into the decoder
   a_one_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_re |-> !(|dfi_rddata_valid_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_re |-> hold_en_q || !(|dfi_rddata_valid_i))
   else $fatal(1, "forward and DRAM line in one return slot");
 
   a_fwd_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_re |-> fwd_count_q != '0)
-  else $fatal(1, "forwarded line missing at its return slot");
+  else $fatal(1, "forwarded line missing at its release");
 
   logic                  fwd_issued;
   logic [FlightCntW-1:0] fwd_owed_q;

@@ -4,7 +4,10 @@
 
 module opd_rd_queue
   import opd_pkg::*;
-(
+#(
+    // At most RdqDepth, smaller only in the formal proofs
+    parameter int unsigned Depth = RdqDepth
+) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -70,8 +73,6 @@ module opd_rd_queue
     output logic      [MaxRanks-1:0] rank_busy_o,
     output logic                     urgent_any_o
 );
-
-  localparam int unsigned Depth = RdqDepth;
 
   // ===========================================================================
   // Entry state

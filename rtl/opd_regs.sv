@@ -36,6 +36,12 @@ module opd_regs
   input  opd_bundle_t         issue_i,
   input  opd_ecc_evt_t        ecc_evt_i,
   input  logic                alert_i,
+  input  logic                fatal_i,
+  input  logic [5:0]          alert_lost_i,
+  input  logic [MaxRanks-1:0] alert_ranks_i,
+  input  logic [3:0]          alert_count_i,
+  input  opd_bundle_t         alert_first_i,
+  input  logic                quiesced_i,
   input  logic [MaxRanks-1:0] rank_sleep_i,
 
   output logic                irq_o
@@ -43,6 +49,9 @@ module opd_regs
 
   typedef logic [ApbDataW-1:0] word_t;
   typedef logic [ApbAddrW-1:0] offset_t;
+
+  word_t                       alert_log_q;
+  logic [3:0]                  alert_first_cmd;
 
   // ===========================================================================
   // Register map
@@ -103,6 +112,7 @@ module opd_regs
   localparam offset_t OffLogAddr    = 12'h0D8;
   localparam offset_t OffLogInfo    = 12'h0DC;
   localparam offset_t OffAlertCnt   = 12'h0E0;
+  localparam offset_t OffAlertLog   = 12'h0E4;
   localparam offset_t OffInitWait   = 12'h0E8;
   localparam offset_t OffIntStatus  = 12'h0F0;
   localparam offset_t OffIntEnable  = 12'h0F4;
@@ -166,7 +176,7 @@ module opd_regs
       WordScrub:     return 32'h0000_4000;
       WordScrubTo:   return 32'h3FFF_FFFF;
       WordFeat:      return 32'h0000_0004;
-      WordAlert:     return 32'h0000_0310;
+      WordAlert:     return 32'h0000_030A;
       WordOdt:       return 32'h0000_0009;
       WordMr0 + 0:   return 32'h0000_0D50;
       WordMr0 + 1:   return 32'h0000_0001;
@@ -314,6 +324,7 @@ module opd_regs
       OffLogAddr,
       OffLogInfo,
       OffAlertCnt,
+      OffAlertLog,
       OffIntStatus: special_hit = 1'b1;
       default:      special_hit = 1'b0;
     endcase
@@ -362,7 +373,9 @@ module opd_regs
         read_data[0]      = init_busy_i;
         read_data[1]      = init_done_i;
         read_data[2]      = locked_q;
+        read_data[3]      = fatal_i;
         read_data[4]      = mrs_busy_q;
+        read_data[5]      = quiesced_i;
         read_data[9:8]    = rank_sleep_i;
       end
       OffCeCnt:     read_data = ce_count;
@@ -370,6 +383,7 @@ module opd_regs
       OffLogAddr:   read_data = log_addr;
       OffLogInfo:   read_data = log_info;
       OffAlertCnt:  read_data = alert_count;
+      OffAlertLog:  read_data = alert_log_q;
       OffIntStatus: read_data = word_t'(int_q);
       default:      ;
     endcase
@@ -506,6 +520,35 @@ module opd_regs
   // Interrupts
   // ===========================================================================
 
+  logic fatal_q;
+
+  // ===========================================================================
+  // Alert log
+  // ===========================================================================
+
+  // First lost command: 1 RD, 2 WR, 3 ACT, 4 and up the maintenance codes
+  always_comb begin
+    if (alert_first_i.cas.valid) begin
+      alert_first_cmd = (alert_first_i.cas.kind == CasWr) ? 4'd2 : 4'd1;
+    end else if (alert_first_i.act.valid) begin
+      alert_first_cmd = 4'd3;
+    end else begin
+      alert_first_cmd = 4'd3 + 4'(alert_first_i.mc.cmd);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alert_log_q <= '0;
+    end else if (alert_i) begin
+      alert_log_q        <= '0;
+      alert_log_q[5:0]   <= alert_lost_i;
+      alert_log_q[9:8]   <= alert_ranks_i;
+      alert_log_q[15:12] <= alert_count_i;
+      alert_log_q[19:16] <= alert_first_cmd;
+    end
+  end
+
   always_comb begin
     int_set              = '0;
     int_set[IntCe]       = ce_event;
@@ -513,11 +556,18 @@ module opd_regs
     int_set[IntAlert]    = alert_i;
     int_set[IntInitDone] = init_done_i && !init_done_q;
     int_set[IntMrsDone]  = mrs_finish || (do_write && mrs_go && !(|mrs_go_ranks));
-    // No fatal condition exists until alert recovery is built
-    int_set[IntFatal]    = 1'b0;
+    int_set[IntFatal]    = fatal_i && !fatal_q;
   end
 
   assign int_clear = (do_write && apb_req_i.paddr == OffIntStatus) ? write_bits[NumInt-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+    end else begin
+      fatal_q <= fatal_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -38,6 +38,9 @@ module opd_scheduler
     // RMW credit return
     input logic merge_pop_i,
 
+    input logic        replay_busy_i,
+    input opd_bundle_t replay_bundle_i,
+
     // Bundle
     output opd_bundle_t pick_o,
     output opd_bundle_t issue_o
@@ -506,6 +509,8 @@ module opd_scheduler
     mc_pick = '0;
     if (init_busy_i) begin
       mc_pick = init_cmd_i;
+    end else if (replay_busy_i) begin
+      mc_pick = '0;
     end else if (mnt_ok[1]) begin
       mnt_gnt[1] = 1'b1;
       mc_pick    = mnt_req_i[1];
@@ -534,7 +539,9 @@ module opd_scheduler
     pick_o.mc        = mc_pick;
     ctl_o            = '0;
     ctl_o.write_mode = write_q;
-    if (!init_busy_i) begin
+    if (replay_busy_i && !init_busy_i) begin
+      pick_o = replay_bundle_i;
+    end else if (!init_busy_i) begin
       pick_o.act = act_pick;
       if (cas_pick.valid && !cas_cancel) begin
         pick_o.cas = cas_pick;
@@ -659,7 +666,7 @@ module opd_scheduler
       end else if (busy_q != '0) begin
         busy_q <= busy_q - 1'b1;
       end
-      quiesce_ack_o <= quiesce_req_i && !pick_o.cas.valid && (busy_q <= DataWaitW'(1));
+      quiesce_ack_o <= quiesce_req_i && !replay_busy_i && !pick_o.cas.valid && (busy_q <= DataWaitW'(1));
 
       issue_o <= pick_o;
     end

@@ -109,6 +109,15 @@ module opd_top
   opd_ecc_evt_t                     ecc_evt;
 
   logic                             alert_evt;
+  logic                             replay_busy;
+  opd_bundle_t                      replay_bundle;
+  logic                             retire_hold;
+  logic                             lost_mark;
+  logic                             replay_fatal;
+  logic     [5:0]                   alert_lost;
+  logic     [MaxRanks-1:0]          alert_ranks;
+  logic     [3:0]                   alert_count;
+  opd_bundle_t                      alert_first;
   logic     [MaxRanks-1:0]          rank_sleep;
 
   // ===========================================================================
@@ -138,6 +147,12 @@ module opd_top
     .issue_i         (issue),
     .ecc_evt_i       (ecc_evt),
     .alert_i         (alert_evt),
+    .fatal_i         (replay_fatal),
+    .alert_lost_i    (alert_lost),
+    .alert_ranks_i   (alert_ranks),
+    .alert_count_i   (alert_count),
+    .alert_first_i   (alert_first),
+    .quiesced_i      (quiesce_ack),
     .rank_sleep_i    (rank_sleep),
     .irq_o           (irq_o)
   );
@@ -314,6 +329,8 @@ module opd_top
     .cand_o          (sched_cand),
     .merge_done_i    (merge_done),
     .wdb_read_done_i (wdb_read_done),
+    .retire_hold_i   (retire_hold),
+    .replay_busy_i   (replay_busy),
     .rank_pending_o  (rank_pending),
     .urgent_pending_o(urgent_pending)
   );
@@ -338,6 +355,8 @@ module opd_top
     .quiesce_req_i (quiesce_req),
     .quiesce_ack_o (quiesce_ack),
     .merge_pop_i   (merge_pop),
+    .replay_busy_i (replay_busy),
+    .replay_bundle_i (replay_bundle),
     .pick_o        (pick),
     .issue_o       (issue)
   );
@@ -371,9 +390,32 @@ module opd_top
     .dfi_cke_o       (dfi_cke_o),
     .dfi_odt_o       (dfi_odt_o),
     .dfi_reset_n_o   (dfi_reset_n_o),
-    .dfi_parity_in_o (dfi_parity_in_o),
+    .dfi_parity_in_o (dfi_parity_in_o)
+  );
+
+  // ===========================================================================
+  // Alert recovery and replay
+  // ===========================================================================
+
+  opd_alert_replay u_alert_replay (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg),
+    .init_done_i     (init_done),
     .dfi_alert_n_i   (dfi_alert_n_i),
-    .alert_o         (alert_evt)
+    .issue_i         (issue),
+    .ready_i         (ready),
+    .rows_i          (rows),
+    .replay_busy_o   (replay_busy),
+    .replay_bundle_o (replay_bundle),
+    .retire_hold_o   (retire_hold),
+    .lost_mark_o     (lost_mark),
+    .fatal_o         (replay_fatal),
+    .alert_o         (alert_evt),
+    .alert_lost_o    (alert_lost),
+    .alert_ranks_o   (alert_ranks),
+    .alert_count_o   (alert_count),
+    .alert_first_o   (alert_first)
   );
 
   // ===========================================================================
@@ -412,6 +454,7 @@ module opd_top
     .dfi_rddata_dbi_n_i (dfi_rddata_dbi_n_i),
     .fwd_valid_i        (fwd_valid),
     .fwd_data_i         (fwd_data),
+    .lost_mark_i        (lost_mark),
     .rret_o             (rret),
     .ecc_evt_o          (ecc_evt)
   );

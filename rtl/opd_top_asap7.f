@@ -41,6 +41,7 @@ rtl/opd_refresh.sv
 rtl/opd_maint_rank.sv
 rtl/opd_maint.sv
 rtl/opd_scrub.sv
+rtl/opd_alert_replay.sv
 syn/models/fakeregfile_128x64.sv
 syn/models/fakeregfile_32x46.sv
 syn/models/fakeregfile_64x64.sv

@@ -47,6 +47,8 @@ module opd_wr_queue
     input opd_sched_ctl_t ctl_i,
     input opd_widx_t      merge_done_i,
     input opd_widx_t      wdb_read_done_i,
+    input logic           retire_hold_i,
+    input logic           replay_busy_i,
 
     // Candidates
     output opd_qcand_grp_t wr_cas_o,
@@ -180,7 +182,7 @@ module opd_wr_queue
 
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
-      drop_cam[j]     = valid_q[j] && cam_q[j] && cas_done_q[j] && (window_q[j] == '0) &&
+      drop_cam[j]     = !retire_hold_i && valid_q[j] && cam_q[j] && cas_done_q[j] && (window_q[j] == '0) &&
                         (pins_q[j] == '0);
       release_slot[j] = valid_q[j] && !cam_q[j] && (pins_q[j] == '0);
     end
@@ -256,6 +258,7 @@ module opd_wr_queue
         // Write CAS picks and forwards hold the WDB word until it is read
         pins_q[j] <= pins_q[j]
                    + PinW'(cas_picked_vec[j])
+                   + PinW'(replay_busy_i && pick_i.cas.valid && pick_i.cas.kind == CasWr && pick_i.cas.tag.widx == QIdxW'(j))
                    + PinW'(fwd_found_o && fwd_vec[j])
                    - PinW'(wdb_read_done_i.valid && (wdb_read_done_i.idx == QIdxW'(j)));
       end

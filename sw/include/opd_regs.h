@@ -322,7 +322,7 @@
 #define OPD_FEAT_PARITY_MASK                     0x00000004u
 
 #define OPD_ALERT_OFFSET                         0x098u
-#define OPD_ALERT_RESET                          0x00000310u
+#define OPD_ALERT_RESET                          0x0000030Au
 #define OPD_ALERT_WINDOW_SHIFT                   0u
 #define OPD_ALERT_WINDOW_MASK                    0x000000FFu
 #define OPD_ALERT_RETRY_SHIFT                    8u
@@ -418,6 +418,18 @@
 #define OPD_ALERT_CNT_RESET                      0x00000000u
 #define OPD_ALERT_CNT_COUNT_SHIFT                0u
 #define OPD_ALERT_CNT_COUNT_MASK                 0xFFFFFFFFu
+
+/* ALERT_LOG: written at the end of each recovery (read only) */
+#define OPD_ALERT_LOG_OFFSET                     0x0E4u
+#define OPD_ALERT_LOG_RESET                      0x00000000u
+#define OPD_ALERT_LOG_LOST_SHIFT                 0u
+#define OPD_ALERT_LOG_LOST_MASK                  0x0000003Fu
+#define OPD_ALERT_LOG_RANKS_SHIFT                8u
+#define OPD_ALERT_LOG_RANKS_MASK                 0x00000300u
+#define OPD_ALERT_LOG_ALERTS_SHIFT               12u
+#define OPD_ALERT_LOG_ALERTS_MASK                0x0000F000u
+#define OPD_ALERT_LOG_FIRST_SHIFT                16u
+#define OPD_ALERT_LOG_FIRST_MASK                 0x000F0000u
 
 /* -----------------------------------------------------------------------------
  * Power-up waits

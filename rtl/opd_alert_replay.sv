@@ -1,0 +1,666 @@
+// =============================================================================
+// opd_alert_replay.sv : CA parity alert recovery and command replay
+// =============================================================================
+
+module opd_alert_replay
+  import opd_pkg::*;
+#(
+  // verilog_format: off
+  localparam int unsigned IndexW = $clog2(HistDepth)
+  // verilog_format: on
+) (
+  input logic                     clk_i,
+  // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+  // verilator lint_off SYNCASYNCNET
+  input logic                     rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  // Only the alert fields, MR5 and the rank count are used
+  // verilator lint_off UNUSEDSIGNAL
+  input opd_cfg_t                 cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic                     init_done_i,
+  input logic     [DfiPhases-1:0] dfi_alert_n_i,
+
+  // Issue bundle and bank state
+  input opd_bundle_t issue_i,
+  input opd_ready_t  ready_i,
+  input opd_rows_t   rows_i,
+
+  // Command source toward the scheduler
+  output logic        replay_busy_o,
+  output opd_bundle_t replay_bundle_o,
+
+  // Write retirement freeze and lost-read mark
+  output logic retire_hold_o,
+  output logic lost_mark_o,
+  output logic fatal_o,
+
+  // Event and log of a completed recovery
+  output logic                       alert_o,
+  output logic        [  IndexW-1:0] alert_lost_o,
+  output logic        [MaxRanks-1:0] alert_ranks_o,
+  output logic        [         3:0] alert_count_o,
+  output opd_bundle_t                alert_first_o
+);
+
+  // verilog_format: off
+  localparam int unsigned QuietCycles = 56;
+  localparam int unsigned QuietW      = 6;
+  localparam int unsigned RankAgeW    = 8;
+  localparam int unsigned MaxWindow   = QuietCycles;
+  // verilog_format: on
+
+  typedef enum logic [3:0] {
+    StIdle   = 4'd0,
+    StLookup = 4'd1,
+    StQuiet  = 4'd2,
+    StWake   = 4'd3,
+    StPrea   = 4'd4,
+    StMrs    = 4'd5,
+    StReplay = 4'd6,
+    StSleep  = 4'd7,
+    StDone   = 4'd8,
+    StFatal  = 4'd9
+  } state_e;
+
+  typedef enum logic [1:0] {
+    SleepNone = 2'd0,
+    SleepPd   = 2'd1,
+    SleepSr   = 2'd2
+  } sleep_e;
+
+  // Parts of one record, replayed in this order
+  typedef enum logic [1:0] {
+    PartMc  = 2'd0,
+    PartAct = 2'd1,
+    PartCas = 2'd2
+  } part_e;
+
+  // MR5 sits at BG0 = 1, BA = 01
+  localparam logic [BgW-1:0] Mr5Bg = BgW'(1);
+  localparam logic [BaW-1:0] Mr5Ba = BaW'(1);
+
+  state_e                state_q;
+  state_e                state_d;
+
+  logic   [  IndexW-1:0] lost_lo_q;
+  logic   [  IndexW-1:0] lost_hi_q;
+  logic   [  IndexW-1:0] lost_lo;
+  logic   [  IndexW-1:0] log_span;
+  logic   [  IndexW-1:0] pending_span;
+  logic                  restart_q;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  logic   [         7:0] window_q;
+  logic   [         3:0] retry_q;
+  logic   [MaxRanks-1:0] ranks_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q    <= 8'd1;
+      retry_q     <= '0;
+      ranks_cfg_q <= MaxRanks'(1);
+    end else begin
+      window_q    <= cfg_i.feat.alert_window;
+      retry_q     <= cfg_i.feat.alert_retry;
+      ranks_cfg_q <= cfg_i.map.two_ranks ? MaxRanks'(3) : MaxRanks'(1);
+    end
+  end
+
+  // ===========================================================================
+  // ALERT_n sampling
+  // ===========================================================================
+
+  // Issue halts on the first low sample of any phase. The mark is a flop, so
+  // the scheduler sees the halt in the cycle after the sample.
+  logic alert_low;
+  logic low_q;
+  logic mark_q;
+  logic armed;
+
+  assign alert_low = !(&dfi_alert_n_i);
+  assign armed     = init_done_i && (state_q != StFatal);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q  <= 1'b0;
+      mark_q <= 1'b0;
+    end else begin
+      low_q  <= alert_low;
+      mark_q <= alert_low && !low_q && armed;
+    end
+  end
+
+  assign replay_busy_o = (state_q != StIdle) || mark_q;
+  assign lost_mark_o   = mark_q;
+
+  // ===========================================================================
+  // Rank activity and power state
+  // ===========================================================================
+
+  logic   [MaxRanks-1:0]               issue_ranks;
+  logic   [MaxRanks-1:0]               recent;
+  logic   [MaxRanks-1:0][RankAgeW-1:0] rank_age_q;
+  sleep_e [MaxRanks-1:0]               sleep_q;
+  sleep_e [MaxRanks-1:0]               sleep_d;
+
+  always_comb begin
+    issue_ranks = '0;
+    if (issue_i.cas.valid && issue_i.cas.kind != CasFwd) begin
+      issue_ranks[issue_i.cas.daddr.rank] = 1'b1;
+    end
+    if (issue_i.act.valid) begin
+      issue_ranks[issue_i.act.daddr.rank] = 1'b1;
+    end
+    if (issue_i.mc.cmd != McNone) begin
+      issue_ranks[issue_i.mc.rank] = 1'b1;
+    end
+
+    // A rank counts when it got a command no more than the window before the mark
+    for (int r = 0; r < MaxRanks; r++) begin
+      recent[r] = issue_ranks[r] || (rank_age_q[r] <= RankAgeW'(window_q));
+    end
+
+    sleep_d = sleep_q;
+    case (issue_i.mc.cmd)
+      McPde:        sleep_d[issue_i.mc.rank] = SleepPd;
+      McSre:        sleep_d[issue_i.mc.rank] = SleepSr;
+      McPdx, McSrx: sleep_d[issue_i.mc.rank] = SleepNone;
+      default:      ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_age_q <= '1;
+      sleep_q    <= {MaxRanks{SleepNone}};
+    end else begin
+      for (int r = 0; r < MaxRanks; r++) begin
+        if (issue_ranks[r]) begin
+          rank_age_q[r] <= RankAgeW'(1);
+        end else if (rank_age_q[r] != '1) begin
+          rank_age_q[r] <= rank_age_q[r] + 1'b1;
+        end
+      end
+      sleep_q <= sleep_d;
+    end
+  end
+
+  // ===========================================================================
+  // History and issue log
+  // ===========================================================================
+
+  // The issue log holds, for every cycle c of the last HistDepth, the first
+  // record that issues in c or later, counting the replays still to come.
+  // The mark looks up c = M - W, so the lost records run from that entry to
+  // the head.
+  logic                     from_replay_q;
+  logic        [IndexW-1:0] head;
+  logic        [IndexW-1:0] now_q;
+  logic        [IndexW-1:0] issue_first;
+  logic        [IndexW-1:0] prev_ptr_q;
+  logic        [IndexW-1:0] log_first;
+
+  logic                     hist_update;
+  opd_bundle_t              hist_bundle;
+  logic        [IndexW-1:0] replay_ptr_q;
+  logic        [IndexW-1:0] read_ptr_q;
+  logic                     read_en_q;
+  logic                     read_en;
+
+  // A bundle picked by the replay issues the record of the previous pointer
+  assign issue_first = (state_q == StLookup) ? lost_lo : from_replay_q ? prev_ptr_q : head;
+
+  // The word being rewritten is never read in the same cycle
+  assign read_en = (state_q == StReplay) && !hist_update;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      from_replay_q <= 1'b0;
+      now_q         <= '0;
+      prev_ptr_q    <= '0;
+      read_ptr_q    <= '0;
+      read_en_q     <= 1'b0;
+    end else begin
+      from_replay_q <= replay_busy_o;
+      now_q         <= now_q + 1'b1;
+      prev_ptr_q    <= (state_q == StLookup) ? lost_lo : replay_ptr_q;
+      read_ptr_q    <= replay_ptr_q;
+      read_en_q     <= read_en;
+    end
+  end
+
+  // The stamps are kept for debug reads of the RAM, not for replay
+  // verilator lint_off PINCONNECTEMPTY
+  opd_cmd_history u_history (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .issue_i        (issue_i),
+    .append_i       (!from_replay_q),
+    .update_i       (hist_update),
+    .update_index_i (replay_ptr_q),
+    .update_bundle_i(hist_bundle),
+    .head_o         (head),
+    .read_i         (read_en),
+    .read_index_i   (replay_ptr_q),
+    .read_bundle_o  (hist_bundle),
+    .read_stamp_o   ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  opd_ram_1r1w #(
+    .Width(IndexW),
+    .Depth(HistDepth)
+  ) u_issue_log (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .we_i   (1'b1),
+    .waddr_i(now_q),
+    .wdata_i(issue_first),
+    .re_i   (mark_q),
+    .raddr_i(now_q - window_q[IndexW-1:0]),
+    .rdata_o(log_first)
+  );
+
+  // ===========================================================================
+  // Lost range
+  // ===========================================================================
+
+  // Records from lost_lo_q up to the head are lost. After a second alert the
+  // range restarts at whichever is older, the first newly lost record or the
+  // first record not yet replayed. A window no longer than the quiet time
+  // keeps the range inside the records of the last two alerts.
+  assign log_span     = head - log_first;
+  assign pending_span = head - replay_ptr_q;
+  assign lost_lo      = (restart_q && (pending_span > log_span)) ? replay_ptr_q : log_first;
+
+  // ===========================================================================
+  // Rank steps
+  // ===========================================================================
+
+  logic   [MaxRanks-1:0] touched_q;
+  logic   [MaxRanks-1:0] todo_q;
+  logic   [MaxRanks-1:0] asleep;
+  logic   [MaxRanks-1:0] resleep;
+  sleep_e [MaxRanks-1:0] resleep_q;
+  logic   [   RankW-1:0] step_rank;
+  logic                  step_any;
+
+  always_comb begin
+    for (int r = 0; r < MaxRanks; r++) begin
+      asleep[r]  = sleep_q[r] != SleepNone;
+      resleep[r] = resleep_q[r] != SleepNone;
+    end
+
+    step_rank = '0;
+    for (int r = MaxRanks - 1; r >= 0; r--) begin
+      if (todo_q[r]) begin
+        step_rank = RankW'(r);
+      end
+    end
+  end
+
+  assign step_any = |todo_q;
+
+  // ===========================================================================
+  // Record replay
+  // ===========================================================================
+
+  logic                   rec_ok;
+  logic       [      2:0] done_q;
+  logic       [BankW-1:0] mc_bank;
+  logic                   need_mc;
+  logic                   need_act;
+  logic                   need_cas;
+  part_e                  part;
+  opd_daddr_t             target;
+  logic       [BankW-1:0] target_bank;
+  logic                   target_open;
+  logic                   target_hit;
+
+  // The read of the current pointer returns in the next cycle
+  assign rec_ok = read_en_q && (read_ptr_q == replay_ptr_q) && (state_q == StReplay) && !mark_q;
+
+  always_comb begin
+    mc_bank = {hist_bundle.mc.rank, hist_bundle.mc.bg, hist_bundle.mc.ba};
+
+    // Power commands are not replayed, and a PRE to a closed bank is dropped
+    need_mc  = !done_q[PartMc] &&
+               (hist_bundle.mc.cmd inside {McPrea, McRef, McMrs, McZqcs, McZqcl} ||
+                ((hist_bundle.mc.cmd == McPre) && rows_i.open[mc_bank]));
+
+    // A recorded ACT whose row is already open has nothing left to do
+    need_act = !done_q[PartAct] && hist_bundle.act.valid &&
+        !(rows_i.open[bank_index(hist_bundle.act.daddr)] &&
+          (rows_i.row[bank_index(hist_bundle.act.daddr)] == hist_bundle.act.daddr.row));
+
+    need_cas = !done_q[PartCas] && hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd);
+
+    if (need_mc) begin
+      part = PartMc;
+    end else if (need_act) begin
+      part = PartAct;
+    end else begin
+      part = PartCas;
+    end
+
+    target      = (part == PartAct) ? hist_bundle.act.daddr : hist_bundle.cas.daddr;
+    target_bank = bank_index(target);
+    target_open = rows_i.open[target_bank];
+    target_hit  = target_open && (rows_i.row[target_bank] == target.row);
+  end
+
+  // ===========================================================================
+  // Offer
+  // ===========================================================================
+
+  // Each command reads one field of the readiness and no MRS opcode
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic mcmd_ready(opd_mcmd_t cmd, opd_ready_t ready);
+    logic ok;
+    unique case (cmd.cmd)
+      McPre:          ok = ready.pre[{cmd.rank, cmd.bg, cmd.ba}];
+      McPrea:         ok = ready.prea[cmd.rank];
+      McRef:          ok = ready.refresh[cmd.rank];
+      McMrs:          ok = ready.mrs[cmd.rank];
+      McZqcs, McZqcl: ok = ready.zq[cmd.rank];
+      McPde:          ok = ready.pde[cmd.rank];
+      McPdx:          ok = ready.pdx[cmd.rank];
+      McSre:          ok = ready.sre[cmd.rank];
+      McSrx:          ok = ready.srx[cmd.rank];
+      default:        ok = 1'b0;
+    endcase
+    return ok;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  opd_mcmd_t   step_cmd;
+  opd_bundle_t offer;
+  logic        offered;
+  logic        part_done;
+  logic        record_done;
+
+  // One command per cycle, and only with its ready bit set
+  always_comb begin
+    step_cmd      = '0;
+    step_cmd.rank = step_rank;
+    unique case (state_q)
+      StWake:  step_cmd.cmd = (sleep_q[step_rank] == SleepSr) ? McSrx : McPdx;
+      StPrea:  step_cmd.cmd = McPrea;
+      StMrs: begin
+        step_cmd.cmd  = McMrs;
+        step_cmd.bg   = Mr5Bg;
+        step_cmd.ba   = Mr5Ba;
+        step_cmd.addr = DfiAddrW'(cfg_i.mr[5]);
+      end
+      StSleep: step_cmd.cmd = (resleep_q[step_rank] == SleepSr) ? McSre : McPde;
+      default: step_cmd.cmd = McNone;
+    endcase
+
+    offer     = '0;
+    part_done = 1'b0;
+    if (step_any && !mark_q && (state_q inside {StWake, StPrea, StMrs, StSleep})) begin
+      if (mcmd_ready(step_cmd, ready_i)) begin
+        offer.mc = step_cmd;
+      end
+    end else if (rec_ok) begin
+      if (part == PartMc) begin
+        if (mcmd_ready(hist_bundle.mc, ready_i)) begin
+          offer.mc  = hist_bundle.mc;
+          part_done = 1'b1;
+        end
+      end else if (part == PartAct || need_cas) begin
+        if (!target_open) begin
+          if (ready_i.act[target_bank]) begin
+            offer.act.valid = 1'b1;
+            offer.act.daddr = target;
+            part_done       = (part == PartAct);
+          end
+        end else if (!target_hit) begin
+          if (ready_i.pre[target_bank]) begin
+            offer.mc.cmd  = McPre;
+            offer.mc.rank = target.rank;
+            offer.mc.bg   = target.bg;
+            offer.mc.ba   = target.ba;
+          end
+        end else if ((hist_bundle.cas.kind == CasWr) ? ready_i.wr[target_bank] :
+                                                       ready_i.rd[target_bank]) begin
+          offer.cas = hist_bundle.cas;
+          part_done = 1'b1;
+        end
+      end
+    end
+
+    offered = offer.cas.valid || offer.act.valid || (offer.mc.cmd != McNone);
+
+    // The record is complete once its last part goes out, or at once when
+    // nothing in it needs replaying
+    unique case (part)
+      PartMc:  record_done = rec_ok && (part_done || !need_mc) && !need_act && !need_cas;
+      PartAct: record_done = rec_ok && part_done && !need_cas;
+      default: record_done = rec_ok && (part_done || !need_cas);
+    endcase
+  end
+
+  assign replay_bundle_o = offer;
+  assign hist_update     = record_done && offered;
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  logic        [QuietW-1:0] quiet_q;
+  logic        [       3:0] failures_q;
+  logic        [       3:0] failures_d;
+  logic                     first_hit;
+  logic        [IndexW-1:0] lost_count_q;
+  opd_bundle_t              first_q;
+  logic        [       7:0] hold_q;
+
+  assign failures_d = failures_q + 4'(failures_q != '1);
+  assign first_hit  = rec_ok && (replay_ptr_q == lost_lo_q);
+
+  always_comb begin
+    state_d = state_q;
+    if (mark_q) begin
+      if ((state_q != StIdle) && (failures_d >= retry_q)) begin
+        state_d = StFatal;
+      end else begin
+        state_d = StLookup;
+      end
+    end else begin
+      unique case (state_q)
+        StIdle:   state_d = StIdle;
+        StLookup: state_d = StQuiet;
+        StQuiet: begin
+          if ((quiet_q == QuietW'(QuietCycles)) && !low_q) begin
+            state_d = StWake;
+          end
+        end
+        StWake:   state_d = step_any ? StWake : StPrea;
+        StPrea:   state_d = step_any ? StPrea : StMrs;
+        StMrs:    state_d = step_any ? StMrs : StReplay;
+        StReplay: state_d = (replay_ptr_q == lost_hi_q) ? StSleep : StReplay;
+        StSleep:  state_d = step_any ? StSleep : StDone;
+        StDone:   state_d = StIdle;
+        default:  state_d = StFatal;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StIdle;
+      restart_q    <= 1'b0;
+      quiet_q      <= '0;
+      failures_q   <= '0;
+      touched_q    <= '0;
+      resleep_q    <= {MaxRanks{SleepNone}};
+      todo_q       <= '0;
+      lost_lo_q    <= '0;
+      lost_hi_q    <= '0;
+      replay_ptr_q <= '0;
+      done_q       <= '0;
+      lost_count_q <= '0;
+      first_q      <= '0;
+      hold_q       <= '0;
+    end else begin
+      state_q <= state_d;
+
+      if (quiet_q != QuietW'(QuietCycles)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+
+      // Alert mark
+      if (mark_q) begin
+        restart_q <= (state_q != StIdle);
+        quiet_q   <= '0;
+        todo_q    <= '0;
+        if (state_q == StIdle) begin
+          touched_q <= recent;
+          resleep_q <= sleep_d;
+        end else begin
+          touched_q  <= touched_q | recent;
+          failures_q <= failures_d;
+        end
+      end
+
+      // Range of lost records
+      if (state_q == StLookup) begin
+        lost_lo_q    <= lost_lo;
+        lost_hi_q    <= head;
+        replay_ptr_q <= lost_lo;
+        lost_count_q <= head - lost_lo;
+        done_q       <= '0;
+        first_q      <= '0;
+        // An alert without a command in the window still clears MR5
+        if (touched_q == '0) begin
+          touched_q <= ranks_cfg_q & ~asleep;
+        end
+      end
+
+      // Rank steps
+      if (offered && (state_q inside {StWake, StPrea, StMrs, StSleep})) begin
+        todo_q[step_rank] <= 1'b0;
+      end
+      if (state_q != state_d) begin
+        unique case (state_d)
+          StWake: todo_q <= touched_q & asleep;
+          StPrea, StMrs: todo_q <= touched_q;
+          StSleep: todo_q <= touched_q & resleep;
+          default: todo_q <= '0;
+        endcase
+      end
+
+      // Record replay
+      if (first_hit) begin
+        first_q <= hist_bundle;
+      end
+      if (record_done) begin
+        replay_ptr_q <= replay_ptr_q + 1'b1;
+        done_q       <= '0;
+      end else if (part_done) begin
+        done_q[part] <= 1'b1;
+      end
+
+      // Retirement stays frozen until the last replayed write has left the window
+      if ((state_q == StDone) && !mark_q) begin
+        hold_q     <= window_q + 8'd2;
+        failures_q <= '0;
+        touched_q  <= '0;
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end
+  end
+
+  assign retire_hold_o = replay_busy_o || (hold_q != '0);
+  assign fatal_o       = (state_q == StFatal);
+
+  // ===========================================================================
+  // Log
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alert_o       <= 1'b0;
+      alert_lost_o  <= '0;
+      alert_ranks_o <= '0;
+      alert_count_o <= '0;
+      alert_first_o <= '0;
+    end else begin
+      alert_o <= (state_q == StDone) && !mark_q;
+      if ((state_q == StDone) && !mark_q) begin
+        alert_lost_o  <= lost_count_q;
+        alert_ranks_o <= touched_q;
+        alert_count_o <= failures_d;
+        alert_first_o <= first_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_offer_when_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offered |-> replay_busy_o);
+
+  a_one_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({offer.cas.valid, offer.act.valid, offer.mc.cmd != McNone}));
+
+  a_mc_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer.mc.cmd != McNone |-> mcmd_ready(offer.mc, ready_i));
+
+  a_act_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer.act.valid |-> ready_i.act[bank_index(offer.act.daddr)] &&
+                        !rows_i.open[bank_index(offer.act.daddr)]);
+
+  a_cas_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer.cas.valid |-> rows_i.open[bank_index(offer.cas.daddr)] &&
+                        (rows_i.row[bank_index(offer.cas.daddr)] == offer.cas.daddr.row) &&
+                        (offer.cas.kind != CasFwd));
+
+  a_cas_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer.cas.valid |-> ((offer.cas.kind == CasWr) ? ready_i.wr[bank_index(offer.cas.daddr)] :
+                                                     ready_i.rd[bank_index(offer.cas.daddr)]));
+
+  a_awake_rank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offer.cas.valid || offer.act.valid |-> !asleep[offer.cas.valid ? offer.cas.daddr.rank :
+                                                                     offer.act.daddr.rank]);
+
+  a_window_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mark_q |-> (window_q >= 8'd2) && (window_q <= 8'(MaxWindow)))
+  else $error("ALERT.window %0d outside 2 to %0d", window_q, MaxWindow);
+
+  a_history_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    from_replay_q |-> !(issue_i.cas.valid && issue_i.cas.kind == CasFwd));
+
+  a_replay_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StReplay |-> IndexW'(replay_ptr_q - lost_lo_q) <= IndexW'(lost_hi_q - lost_lo_q));
+
+  a_fatal_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_o |=> fatal_o && replay_busy_o);
+
+  a_quiet_before_commands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    offered |-> quiet_q == QuietW'(QuietCycles));
+`endif
+// verilog_format: on
+
+endmodule
