@@ -575,7 +575,8 @@ hold DRAM clock cycles (nCK).
    * - 0x040
      - ``PHY``
      - ``phy_wrlat`` 5:0 = 17, ``rddata_en`` 13:8 = 23,
-       ``phy_rdlat`` 19:16 = 2
+       ``phy_rdlat`` 19:16 = 2. ``phy_wrlat`` must not exceed CWL + AL + PL
+       and ``rddata_en`` must not exceed CL + AL + PL plus the read DBI adder
      - L
    * - 0x044
      - ``PHASE``

@@ -23,10 +23,16 @@ seq 1 "$(wc -l < "$out/rows.tsv")" | xargs -P "$jobs" -I{} mutants/run_one.sh "$
 killed=$(grep -c '^KILLED' "$out/results.txt")
 survived=$(grep -c '^SURVIVED' "$out/results.txt")
 broken=$(grep -c -e '^GONE' -e '^NOBUILD' "$out/results.txt")
+# A survivor counts only if proved equivalent or waived; at most two waivers
+equivalent=0
 waived=0
 for id in $(awk '/^SURVIVED/ {print $2}' "$out/results.txt"); do
-  grep -q "^$id"$'\t' mutants/waivers.tsv 2>/dev/null && waived=$((waived + 1))
+  kind=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' mutants/waivers.tsv)
+  case "$kind" in
+    equivalent) equivalent=$((equivalent + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+  esac
 done
 rows=$(wc -l < "$out/rows.tsv")
-echo "mutants: $rows run, $killed killed, $survived survived ($waived waived), $broken not applicable"
-[ "$((killed + broken + waived))" -eq "$rows" ] && [ "$rows" -gt 0 ] && [ "$waived" -le 2 ]
+echo "mutants: $rows run, $killed killed, $survived survived ($equivalent equivalent, $waived waived), $broken not applicable"
+[ "$((killed + broken + equivalent + waived))" -eq "$rows" ] && [ "$rows" -gt 0 ] && [ "$waived" -le 2 ]
