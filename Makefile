@@ -6,7 +6,7 @@ SHELL      := /bin/bash
 BUILD      ?= build
 TOP        := opd_top
 RTL_F      := rtl/opd_top.f
-JOBS       ?= 2
+JOBS       ?= $(shell nproc)
 
 VERILATOR  ?= verilator
 SLANG      ?= slang

@@ -6,7 +6,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "${1:-build/mutants}"
 out=$(cd "${1:-build/mutants}" && pwd)
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 cd "$root"
 
 table=mutants/table.tsv
