@@ -935,3 +935,120 @@ insertion in ``rand`` seed 2, which is within the bound above but longer than
 the 128-cycle urgent bound of the specification (section 6.4). The ``o1``
 sweep did not reach the state in which W2 has left the queue while W1 is
 still held, so that case is covered by stimulus only.
+
+10. Scheduling policy tests
+===========================
+
+10.1 Tests
+----------
+
+The tests below check the page policies, the rank runs and the write
+watermarks from the DFI command stream. Read targets are placed in the device
+and in the reference model through the backdoor, so no fill traffic precedes
+the checks. Refreshes and the PRE commands made for them are removed from the
+stream before it is checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``page_closed``
+     - Closed policy. One to three lines per case, one per port in the same
+       cycle, to one row, to two rows of one bank or to two banks, reads and
+       writes separately
+     - A CAS carries auto-precharge exactly when no other request of the case
+       hits its row: RDA alone, RD then RDA for two lines of one row, RDA
+       twice for two rows or two banks, the same for writes
+   * - ``page_open``
+     - Open policy. Directed hit and conflict reads, then 1200 random reads
+       and writes on four rows of four banks, on separate columns
+     - No RDA or WRA, no command during 2000 idle cycles, no ACT for a row
+       hit, PRE then ACT for a conflict. A PRE is followed by an ACT of
+       another row of its bank, and at most a quarter of the PRE commands
+       reopen the row they closed
+   * - ``page_timer``
+     - Timer policy, ``PAGE.timer`` 100 (plusarg ``+TIMER``), then 50 set at
+       run time. Lone reads and writes, a second hit after half the time, two
+       banks 30 cycles apart
+     - No auto-precharge. Each bank is precharged T to T + 16 cycles after
+       its last CAS, and at least five such PRE commands are seen
+   * - ``rank_run``
+     - Two ranks, open policy. Two sequential streams of 2048 one-line reads,
+       one per rank, offered alternately on two ports
+     - Data-bus occupancy at least 90%. Rank switches between consecutive
+       CAS commands at most ``ceil(CAS / SCHED2.rank_run)`` plus the ACT and
+       REF count plus 4
+   * - ``watermarks``
+     - Open policy, ``AGE.write`` 0xFFFF. Three ports keep the read queue
+       full on eight banks while port 3 sends one write every 37 cycles to
+       the other eight. Two phases: watermarks 24 and 8 with ``drain_max``
+       64, then 40 and 4 with ``drain_max`` 12
+     - A drain is a run of write CAS with no read CAS. It starts with at least
+       ``wr_hi_wm`` writes queued (counted from AW, last W and B on the AXI
+       side), issues at most ``drain_max`` writes and, when shorter, ends
+       within one write of ``wr_lo_wm``. Drains that start within 64 cycles
+       of a REF are reported but not checked
+
+10.2 Open questions
+-------------------
+
+The interface specification names the three page policies and the fields of
+``PAGE``, ``SCHED`` and ``SCHED2`` but does not define their behavior. The
+tests follow the rules below, which the specification should state.
+
+* Closed policy: a CAS carries auto-precharge when no other queued request
+  hits its row. It is not stated whether a queued write counts for a read or a
+  read for a write, so every case holds requests of one direction only.
+* Open policy: a row is closed only for a queued request to another row of
+  the bank. The order between a queued hit and a queued conflict is not
+  stated and is not checked.
+* Timer policy: the PRE follows T cycles after the last CAS of the bank. The
+  reference point of T (pick or DFI) is not stated, so 16 cycles are allowed.
+* Watermarks: the meaning of ``drain_min`` and whether a drain may stop early
+  when no write is ready are not stated and are not checked.
+* ``PAGE.policy1`` for rank 1 is not covered.
+
+10.3 Results
+------------
+
+The results on the unmutated design are listed in the table below, together
+with the one-line mutants of the queue and scheduler that each test kills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+     - Mutants killed
+   * - ``page_closed``
+     - Pass
+     - RD then RDA for two reads of one row, WR then WRA for two writes
+     - M06, M07
+   * - ``page_open``
+     - Pass
+     - 1200 CAS, 467 ACT, 466 PRE, 28 rows reopened
+     - None run
+   * - ``page_timer``
+     - Pass
+     - PRE 103 cycles after the last CAS with T 100, 53 with T 50
+     - None (M14 survives)
+   * - ``rank_run``
+     - Pass
+     - Occupancy 96.4%, 4096 CAS, 142 rank switches (limit 294)
+     - M13 (occupancy 51.4%)
+   * - ``watermarks``
+     - Pass
+     - Drains of 17 with watermarks 24 and 8, drains of 12 with
+       ``drain_max`` 12
+     - M15 (drains of 38), M16 (drains to an empty queue)
+
+M14 holds the timer-policy pending flag set. Every timer case shows the same
+PRE times as the unmutated design, so the flag has no effect that these cases
+reach.
+
+With ``REF.enable`` cleared before init, the refresh assertion
+``a_no_refresh_when_off`` fires about 730 cycles after reset, so the policy
+tests run with refresh enabled.

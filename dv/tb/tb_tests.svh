@@ -404,6 +404,8 @@ endtask
 `include "tb_tests_error.svh"
 `include "tb_tests_perf.svh"
 `include "tb_tests_maint.svh"
+`include "tb_tests_policy.svh"
+`include "tb_tests_alert.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -439,6 +441,16 @@ task automatic run_test(string name);
     "same_id_order":      test_same_id_order();
     "urgent_chain":       test_urgent_chain();
     "scrub_race":         test_scrub_race();
+    "page_closed":        test_page_closed();
+    "page_open":          test_page_open();
+    "page_timer":         test_page_timer();
+    "rank_run":           test_rank_run();
+    "watermarks":         test_watermarks();
+    "alert_basic":        test_alert_basic();
+    "alert_32banks":      test_alert_32banks();
+    "alert_1600":         test_alert_1600();
+    "alert_twice":        test_alert_twice();
+    "alert_fatal":        test_alert_fatal();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
