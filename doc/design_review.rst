@@ -73,14 +73,14 @@ The findings of the first review are listed in the table below.
      - High
      - A lost mark pins the entry and its WDB word, and the window is measured
        from the latest issue
-     - Not built yet (alert replay). Modelled in ``model/pipeline.m``
+     - ``alert_basic``, ``alert_32banks``, ``model/pipeline.m``
    * - R7
      - At DDR4-1600 the alert latency exceeds the read latency, so a line
        lost to an alert reaches the master before the alert is seen
      - High
      - Issue halts on the first low sample, and returned lines wait until
        their CAS is older than the alert horizon
-     - Not built yet (alert replay)
+     - ``alert_1600``
    * - R8
      - An SRE with a parity error is ignored by the device while the
        controller stops refreshing the rank
@@ -93,7 +93,7 @@ The findings of the first review are listed in the table below.
        early
      - High
      - Separate tRFC1, tRFC2 and tRFC4 registers chosen by the refresh mode
-     - Formal proof of ``opd_bank_timing``. Refresh itself is not built yet
+     - Formal proof of ``opd_bank_timing``, ``refresh_2x``, ``refresh_4x``
    * - R10
      - DBI enabled by run-time MRS one rank at a time under two-rank traffic
      - High
@@ -140,7 +140,8 @@ The second set of cases is listed in the table below.
      - A read that waits on a write raises no preemption and no bank or rank
        block. The writes and RMW reads that inherit its class preempt in its
        place
-     - ``r1_chain`` urgent variant
+     - ``urgent_chain`` and the queue unit test ``r1_chain_urgent``. The read
+       completes, but above the urgent bound (known issue)
    * - S2
      - Two same-ID reads of one line return new data and then old data,
        because the older read issues after a drain and the younger was
@@ -149,25 +150,28 @@ The second set of cases is listed in the table below.
      - Same-line reads issue in insertion order, and a write may not issue
        before an older same-line read. Every read then returns exactly the
        newest write that entered before it
-     - ``same_line_race``, ``model/ordering.m``
+     - ``same_id_order``, queue unit test ``s2``, ``model/ordering.m``
    * - S3
      - A steady urgent stream defers writes, ZQCS, controller updates and
        scrubbing without limit
      - Medium
-     - Open. Deadlines for the deferred work are specified for the
-       maintenance unit, which is not built yet
-     - Not built yet
+     - Partly fixed. ZQCS has a deadline of twice its interval, after which
+       it goes with the next refresh. Writes and controller updates have no
+       deadline yet
+     - ``zq`` with urgent traffic. The write deadline is open
    * - S4
      - The alert window omits the PHY command delay, so a lost write can lie
        outside the window
      - High
-     - The window must also cover the PHY's command delay
-     - Not built yet (alert replay)
+     - The window formula includes the PHY command and alert delays
+       (architecture section 6.2.2)
+     - ``alert_basic``, ``alert_1600``
    * - S5
      - Reads after self-refresh exit do not wait for tXSDLL
      - High
      - A tXSDLL register and a rank rule from SRX to any read CAS
-     - Formal proof of ``opd_bank_timing``. Self-refresh is not built yet
+     - Formal proof of ``opd_bank_timing``, ``selfrefresh`` with the device
+       model's tXSDLL check
    * - S6
      - A read made urgent by its AxQOS waits behind the normal reads of its
        own port
@@ -175,3 +179,52 @@ The second set of cases is listed in the table below.
      - Open. The port offers lines in AR order, so the urgent line waits for
        older lines of its port
      - Not built yet
+
+4. Cases from the protocol models
+=================================
+
+The Murphi models of ordering, replay and the queue pipeline found the cases
+below before the queues were written. They are described in full in the model
+document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Two full writes to one line retire out of order, and a read forwards
+       from the older one
+     - High
+     - An entry stops matching the CAM once a newer write to its line has
+       had its CAM check
+     - Queue unit test ``o1``
+   * - O2
+     - A write executed by the device while an older read of its line was
+       lost to an alert, so the replayed read returns the newer data
+     - High
+     - Open. A write CAS should wait for older same-line reads to leave the
+       replay window
+     - Known issue
+   * - P1
+     - A new write records a read slot that is freed in the same cycle and
+       waits on it forever
+     - High
+     - The write's CAM ignores read slots freed in the same cycle
+     - Queue unit test ``p1``
+   * - P2
+     - A write links to an older write in the cycle that one leaves the CAM
+     - High
+     - A link is recorded only while the older write CAS is unissued and not
+       picked in that cycle
+     - Queue unit test ``p2``
+   * - P3
+     - A read's CAM hits a write in the cycle it leaves the CAM, and the slot
+       is freed while the forward still points at it
+     - High
+     - The second retire step waits for every forward hit to be read
+     - Queue unit test ``p3``
