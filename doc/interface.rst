@@ -697,8 +697,8 @@ hold DRAM clock cycles (nCK).
      - 
    * - 0x0E4
      - ``ALERT_LOG``
-     - Written at the end of each recovery: ``lost`` 5:0 (commands marked
-       lost), ``ranks`` 9:8 (ranks that received a command in the window),
+     - Written at the end of each recovery: ``lost`` 5:0 (history records, one per
+       bundle, marked lost), ``ranks`` 9:8 (ranks that received a command in the window),
        ``alerts`` 15:12 (alerts seen during the recovery), ``first`` 19:16
        (first lost command: 1 RD, 2 WR, 3 ACT, 4 PRE, 5 PREA, 6 REF, 7 MRS,
        8 ZQCS, 9 ZQCL, 10 PDE, 11 PDX, 12 SRE, 13 SRX) (read only)
@@ -842,8 +842,12 @@ The error cases and their outcomes are listed below.
        register
      - ``pslverr``, write ignored, read data zero
    * - ALERT_n low
-     - ``ALERT_CNT`` increments and ``INT_STATUS.alert`` is set. Command
-       replay is not built yet, so the commands around the alert may be lost
+     - Issue halts, the commands in the window are replayed after recovery
+       (architecture section 6), then ``ALERT_CNT`` increments, ``ALERT_LOG``
+       is written and ``INT_STATUS.alert`` is set
+   * - ``ALERT.retry`` consecutive recoveries fail
+     - ``STATUS.fatal`` and ``INT_STATUS.fatal`` are set and the controller
+       issues no further commands
 
 10. Ideal look-ahead scheduler
 ==============================

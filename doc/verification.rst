@@ -1052,3 +1052,101 @@ reach.
 With ``REF.enable`` cleared before init, the refresh assertion
 ``a_no_refresh_when_off`` fires about 730 cycles after reset, so the policy
 tests run with refresh enabled.
+
+11. Alert recovery tests
+========================
+
+11.1 Method
+-----------
+
+The alert tests corrupt the CA parity of a chosen command through the PHY
+model and let the device model react as a DDR4 device does. Every test
+programs ``ALERT.window`` before init with the value of the window formula
+for the testbench PHY, which has no command or alert delay (8 at DDR4-3200
+and 6 at DDR4-1600). The plusarg ``+ALERT_WINDOW=n`` overrides it.
+
+A sampler records the cycle S of every fall of ``dfi_alert_n``. A bundle
+picked in S reaches the DFI in S + 2, so the lost records are the DFI cycles
+with a command from S + 2 - W to S + 2. ``ALERT_LOG.lost`` must equal their
+number, ``ALERT_LOG.first`` must name a command of the first of them, and
+``ALERT_LOG.ranks`` must cover their ranks. A command on the DFI from S + 3
+to S + 58 is an error. Every test also checks every R and B against the
+reference model, compares each line of its pool with the device contents at
+the end, and requires the parity error count of the devices to equal the
+number of injected errors and both ECC counters to stay at zero.
+
+11.2 Tests
+----------
+
+The tests are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beside those of section 11.1
+   * - ``alert_basic``
+     - Random traffic on four ports with the open policy, 1 to 4 corruptions
+       of RD, WR, ACT or PRE at least 400 cycles apart
+     - ``ALERT_CNT`` after each recovery
+   * - ``alert_32banks``
+     - Two ranks, open policy, one row open in each of the 32 banks, then a
+       stream of writes to those rows with one WR corrupted
+     - All 32 banks open in the device when the WR arrives, writes open on
+       AXI at S, every line read back
+   * - ``alert_1600``
+     - DDR4-1600, whole-line reads at full rate with some writes, six
+       corruptions of RD, ACT and WR
+     - At least one alert with a RD 1 to 4 nCK before the corrupted command.
+       No read whose CAS is in the lost range returns a beat in or before S
+   * - ``alert_twice``
+     - The first command after the recovery MRS is corrupted
+     - ``ALERT_CNT`` 1, ``ALERT_LOG.alerts`` 2, lost range equal to the
+       first, a new MRS after the second alert
+   * - ``alert_fatal``
+     - The first command after each recovery MRS is corrupted until
+       ``ALERT.retry`` (3) recoveries have failed
+     - ``STATUS.fatal`` and ``INT_STATUS.fatal`` set, ``INT_STATUS.alert``,
+       ``ALERT_CNT`` and ``ALERT_LOG`` zero, no DFI command for 4000 cycles,
+       every response before the stop correct
+
+The fatal test drops the transfers that are still open at the end, because
+the controller answers none of them after the stop.
+
+11.3 Results
+------------
+
+The results on the current design are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Result
+     - Measured
+   * - ``alert_basic``
+     - 1, 2, 3
+     - Pass
+     - 3, 2 and 1 alerts, 2 to 9 lost records each
+   * - ``alert_32banks``
+     - 1
+     - Pass
+     - 32 banks open and 59 writes open at the alert, 9 lost records
+   * - ``alert_1600``
+     - 1
+     - Pass
+     - 5 of 6 alerts with a RD 4 or 3 nCK ahead, 27 lost reads matched
+   * - ``alert_twice``
+     - 1
+     - Pass
+     - 9 lost records in both attempts
+   * - ``alert_fatal``
+     - 1
+     - Pass
+     - Fatal stop after the fourth alert, 32 reads left open
+
+With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
+not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and
+the device contents, as they must.

@@ -569,10 +569,10 @@ task automatic test_alert_1600();
     if (sample < 0) break;
     gap = read_ahead(u_phy.model.corrupted_t[i]);
     if (gap >= 1 && gap <= 4) near++;
-    checked += check_lost_reads(sample, alert_reads);
     $display("RESULT alert %0d on %s, nearest earlier RD %0d nCK ahead", i + 1,
              cmd_name(kinds[i%4]), gap);
     wait_alert_count(i + 1);
+    checked += check_lost_reads(sample, alert_reads);
     check_alert_log(sample, 1, 2'b01);
   end
 
@@ -618,7 +618,8 @@ task automatic test_alert_twice();
   wait_alert(1, 20000, first);
   if (first >= 0) begin
     // The first replayed command fails, so the range of the second attempt
-    // is the range of the first
+    // is the range of the first. Its last bundle reaches the DFI in S + 2.
+    wait_cycles(4);
     lost = window_records(first);
     show_window(first);
     corrupt_after_mrs();

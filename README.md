@@ -75,8 +75,6 @@ the suite.
 - `refresh_urgent`: one normal read exceeds its completion bound by 8% (177
   against 164 cycles) since alert replay was integrated. The cause is not
   found yet.
-- `alert_twice`: recovery from a second alert during replay completes with
-  correct data, but `ALERT_LOG.lost` reads 9 where the test expects 7.
 - A write waits for an older read of its line to issue, but not for that read
   to leave the replay window (case O2 of the ordering model). If the device
   executes such a write and drops the older read before an alert, the
