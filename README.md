@@ -56,7 +56,7 @@ Every figure below comes from the target named beside it.
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
 | Urgent read, AR to last R, DDR4-3200 | 128 cycles | 57 cycles | `make test` (`urgent_bound`) |
 | Sequential two-port read occupancy | 90% | 99.9% | `make test` (`seq_bw`) |
-| Random 2:1 mix, share of ideal scheduler | 85% | 92.1% | `make test` (`rand_bw`) |
+| Random 2:1 mix, share of ideal scheduler | 85% | 92.7% | `make test` (`rand_bw`) |
 
 ## Known issues
 
