@@ -10,11 +10,11 @@ path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 
 if number > len(lines) or lines[number - 1].strip() != old:
-    # A moved line is found by its text; it is gone only if the text is not unique
+    # A moved line is found by its text, nearest to its recorded number
     matches = [n for n, text in enumerate(lines, 1) if text.strip() == old]
-    if len(matches) != 1:
+    if not matches:
         sys.exit(1)
-    number = matches[0]
+    number = min(matches, key=lambda n: abs(n - number))
 
 text = lines[number - 1]
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
