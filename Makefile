@@ -64,6 +64,7 @@ model:
 
 formal:
 	formal/bank_timing/run.sh $(BUILD)/formal prove
+	formal/rd_queue/run.sh $(BUILD)/formal_rd_queue
 
 mutants:
 	mutants/run.sh $(BUILD)/mutants

@@ -1150,3 +1150,222 @@ The results on the current design are listed in the table below.
 With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and
 the device contents, as they must.
+
+12. Formal proofs of the read queue
+===================================
+
+SymbiYosys proves that ``opd_rd_queue`` loses, duplicates and starves no
+read. The harness ``opd_rd_queue_harness`` places the queue beside a
+reference queue that holds every written read by slot, with its payload, its
+rank in write order, its forward state and its same-line dependency. From
+the reference the harness predicts the CAS, miss and forward candidate of
+every group one cycle ahead. The prediction takes the eligible read with the
+highest key and the oldest of equal keys, drops the read picked in that
+cycle and places the read being written in an empty slot. The harness reads
+``ins_idx``, ``valid_q``, ``hit_q``, ``aged_q`` and ``lent_q`` of the design
+directly, so row tracking and aging are taken from the design and not
+checked against a model.
+
+Every task builds a queue of four entries through the parameter ``Depth`` of
+``opd_rd_queue`` (default ``RdqDepth``). The 64-entry queue is covered by
+simulation only.
+
+12.1 Environment
+----------------
+
+The scheduler model may drive every input within the rules below. The rules
+are assumptions in the proofs and assertions on the stimulus in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Tasks
+   * - The first cycle is in reset
+     - All
+   * - A read is written only while ``free_o`` is not zero, with class
+       normal, urgent or scrub
+     - All
+   * - ``ins_hit_i`` is ``row_hit_next`` of ``ins_hit_fill_i`` and the pick
+       of the cycle, as in ``opd_cmd_queue``
+     - All
+   * - ``cam_fwd_i`` is set only for a pending read that is not a scrub read
+     - All
+   * - ``QopRead`` names a valid CAS candidate, and never a fresh one that
+       its CAM cancels. ``QopFwd`` names the valid forward candidate
+     - All
+   * - No urgent read is written
+     - ``present``, ``live``, ``cover``
+   * - The read and scrub aging thresholds are constant and at most 3
+     - ``present``, ``live``, ``cover``
+   * - In every 3 cycles each bank has one cycle in which its read bit and
+       its ACT or PRE bit of ``ready_i`` are set
+     - ``present``, ``live``, ``cover``
+   * - A forward waits at most 3 cycles for its ``merge_done_i``
+     - ``present``, ``live``, ``cover``
+   * - The oldest read is picked by its fourth presentation as a candidate
+       after it became the oldest
+     - ``live``, ``cover``
+
+The bundle ``pick_i``, the other readiness bits, the write probe and the
+forward index are free. Urgent reads are left out of the starvation bound
+because an aged urgent read overtakes an aged normal read by design. A bound
+for normal reads therefore needs a limit on urgent traffic, which lies
+outside the queue.
+
+12.2 Properties
+---------------
+
+The checked properties are listed below. The invariants ``a_order``,
+``a_matrix``, ``a_entry_state``, ``a_pend``, ``a_fair_state``,
+``a_oldest_counts``, ``a_oldest_young``, ``a_oldest_shown``,
+``a_oldest_gap``, ``a_stay_credit`` and ``a_credit`` tie the design state to
+the reference and make the properties inductive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+     - Tasks
+   * - ``a_ins_free``
+     - A read is written into a free slot
+     - All
+   * - ``a_valid_match``
+     - The valid entries change only by a write or a pick
+     - All
+   * - ``a_payload_kept``
+     - Address, class, port and ROB slot of a held read never change
+     - All
+   * - ``a_pick_held``
+     - Every pick names a held read, so a read is picked at most once per
+       write and a free slot is never picked
+     - All
+   * - ``a_cands_held``
+     - A valid candidate names a held read and carries its address, port,
+       ROB slot, scrub flag and forward entry
+     - All
+   * - ``a_cands_unique``
+     - No read is presented by two candidates
+     - All
+   * - ``a_free_count``
+     - ``free_o`` equals the depth minus the held reads
+     - All
+   * - ``a_read_in_order``
+     - A DRAM read is picked only when no older DRAM read of its line is
+       held, and never after its CAM chose a forward
+     - All
+   * - ``a_fwd_pick_ready``
+     - A forward is picked only after its merge
+     - All
+   * - ``a_cands_ordered``
+     - Every candidate equals the predicted one
+     - All
+   * - ``a_oldest_presented``
+     - The oldest read is presented at least once in every 8 cycles
+     - ``present``, ``live``
+   * - ``a_picked_in_time``
+     - Every read is picked within 128 cycles of its write
+     - ``live``
+
+12.3 Bounds
+-----------
+
+The oldest read is aged and eligible at most 3 cycles after its write, the
+larger of the aging threshold and the merge wait. From then on it wins its
+group in every cycle in which its bank is ready, so it goes unpresented for
+less than 3 + 3 + 2 = 8 cycles. Under the pick rule it leaves within
+4 × 8 = 32 cycles of becoming the oldest. A read has at most three older
+reads, so it is picked within 4 × 32 = 128 cycles. These bounds are proven
+but not shown to be tight. The cover task reaches an oldest read unpresented
+for 3 cycles and a pick 6 cycles after the write.
+
+12.4 Running the proofs
+-----------------------
+
+``formal/rd_queue/run.sh <work folder>`` runs the tasks of
+``formal/rd_queue/rd_queue.sby`` from the repository root, two solver
+processes at a time, and exits non-zero on a failed or undecided task. Tasks
+can be named after the folder. The tasks and their last results are listed
+below. The whole run took 127 s on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Environment
+     - Method
+     - Result
+   * - ``prove``
+     - Legal scheduler
+     - k-induction, depth 2
+     - Pass, unbounded
+   * - ``present``
+     - Fair, no pick rule
+     - k-induction, depth 2
+     - Pass, unbounded
+   * - ``live``
+     - Fair with the pick rule
+     - k-induction, depth 2
+     - Pass, unbounded
+   * - ``cover``
+     - Fair with the pick rule
+     - Cover search, bounded at 10 cycles
+     - All 8 covers reached by cycle 9
+
+Each defect below was planted in a copy of the design and reported by a
+bounded search of 6 to 16 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted defect
+     - Reported by
+   * - Free count ignores picks
+     - ``a_free_count``
+   * - Slot 0 always taken as free
+     - ``a_ins_free``
+   * - A read pick leaves the entry valid
+     - ``a_valid_match``
+   * - The picked read stays in its candidate slot
+     - ``a_cands_held``
+   * - The age matrix never marks an older entry
+     - ``a_matrix``
+   * - Youngest first among equal keys
+     - ``a_cands_ordered``
+   * - Readiness ranked above priority in the CAS key
+     - ``a_cands_ordered``
+   * - The same-line dependency is never set
+     - ``a_entry_state``
+   * - A forward is eligible before its merge
+     - ``a_cands_ordered``
+   * - A written read always replaces the candidate of its group, with
+       ``a_cands_ordered`` and two invariants removed
+     - ``a_oldest_presented`` after 12 cycles
+
+12.5 Simulation
+---------------
+
+``formal/rd_queue/sim.sh [build folder]`` builds the harness with the random
+scheduler ``opd_rd_queue_tb`` in Verilator, where every property is a
+concurrent assertion. The three builds are a queue of four entries, a queue
+of 64 entries, and a queue of four entries with a fair scheduler that passes
+the oldest read over as often as the rules allow. Each build runs 20000
+cycles (``CYCLES``) with seeds 1 to 3 and fails unless read, fresh and
+forward picks all occurred. The results of the last run are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Result
+     - Longest wait from write to pick
+   * - Four entries
+     - Pass, 3 seeds
+     - 130 cycles
+   * - 64 entries
+     - Pass, 3 seeds
+     - 697 cycles
+   * - Four entries, fair scheduler
+     - Pass, 3 seeds
+     - 14 cycles

@@ -1,0 +1,916 @@
+// =============================================================================
+// opd_rd_queue_harness.sv : reference read queue around opd_rd_queue
+// =============================================================================
+
+// The reference keeps every inserted read by slot with its insertion order,
+// forward state and same-line dependency, and predicts each candidate one
+// cycle ahead. With Fair set, the environment also meets the fairness rules
+// of the starvation bound and the bound is checked.
+module opd_rd_queue_harness
+  import opd_pkg::*;
+#(
+  parameter int unsigned Depth     = RdqDepth,
+  parameter bit          Fair      = 1'b0,
+  // Largest aging threshold of the read and scrub classes
+  parameter int unsigned ThrMax    = 3,
+  // Cycles a bank may go without its read and its ACT or PRE readiness
+  parameter int unsigned ReadyGap  = 3,
+  // Cycles a forward may wait for its merge
+  parameter int unsigned MergeWait = 3,
+  // Presentation of the oldest read by which it is picked, zero for none
+  parameter int unsigned Passes    = 0
+) (
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic           [3:0][AgeW-1:0] age_thr_i,
+  input  logic           [     3:0]      urgent_first_i,
+  input  logic                           ins_valid_i,
+  input  opd_rq_ins_t                    ins_i,
+  input  logic                           ins_hit_i,
+  input  logic                           ins_hit_fill_i,
+  input  logic                           cam_fwd_i,
+  input  logic           [QIdxW-1:0]     cam_fwd_idx_i,
+  input  logic                           cam_fwd_ready_i,
+  input  logic                           wprobe_valid_i,
+  input  opd_daddr_t                     wprobe_daddr_i,
+  input  opd_ready_t                     ready_i,
+  input  opd_bundle_t                    pick_i,
+  input  opd_sched_ctl_t                 ctl_i,
+  input  opd_widx_t                      merge_done_i,
+  output logic           [  QIdxW:0]     free_o,
+  output logic                           pend_valid_o,
+  output opd_cls_e                       pend_cls_o,
+  output logic                           pend_rar_o,
+  output opd_qcand_grp_t                 cas_o,
+  output opd_qcand_grp_t                 miss_o,
+  output opd_qcand_t                     fwd_o
+);
+
+  // Age by which the oldest read is aged and eligible, the cycles it may go
+  // unpresented, and the starvation bound
+  localparam int unsigned Settle = (ThrMax > MergeWait) ? ThrMax : MergeWait;
+  localparam int unsigned IdleBound = ReadyGap + Settle + 2;
+  localparam int unsigned Credit = IdleBound * Passes;
+  localparam int unsigned Bound = Depth * Credit;
+  // Counters are as wide as the design age, which the wait must equal
+  localparam int unsigned CountW = AgeW;
+  localparam logic [CountW-1:0] CountMax = '1;
+
+  typedef logic [CountW-1:0] count_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             fresh;
+    opd_prio_e        prio;
+    logic [QIdxW-1:0] idx;
+  } expect_t;
+
+  function automatic count_t bump(count_t value);
+    return (value == CountMax) ? CountMax : value + count_t'(1);
+  endfunction
+
+  function automatic opd_age_cls_e age_class(opd_cls_e cls);
+    unique case (cls)
+      ClsUrgent: return AgeClsUrgent;
+      ClsScrub:  return AgeClsScrub;
+      default:   return AgeClsRead;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  // Outputs for the scheduler's second stage, not checked here
+  opd_daddr_t                pend_daddr;
+  logic                      war_valid;
+  logic       [   QIdxW-1:0] war_idx;
+  logic                      any;
+  opd_prio_e                 prio;
+  logic       [NumBanks-1:0] urgent_bank;
+  logic       [MaxRanks-1:0] urgent_act;
+  logic       [MaxRanks-1:0] urgent_rd;
+  logic       [NumBanks-1:0] hit_one;
+  logic       [NumBanks-1:0] hit_two;
+  logic       [NumBanks-1:0] hit_elig;
+  logic       [NumBanks-1:0] hit_aged;
+  logic       [MaxRanks-1:0] rank_busy;
+  logic                      urgent_any;
+
+  opd_rd_queue #(
+    .Depth(Depth)
+  ) u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .age_thr_i       (age_thr_i),
+    .urgent_first_i  (urgent_first_i),
+    .ins_valid_i     (ins_valid_i),
+    .ins_i           (ins_i),
+    .ins_hit_i       (ins_hit_i),
+    .ins_hit_fill_i  (ins_hit_fill_i),
+    .free_o          (free_o),
+    .pend_valid_o    (pend_valid_o),
+    .pend_daddr_o    (pend_daddr),
+    .pend_cls_o      (pend_cls_o),
+    .pend_rar_o      (pend_rar_o),
+    .cam_fwd_i       (cam_fwd_i),
+    .cam_fwd_idx_i   (cam_fwd_idx_i),
+    .cam_fwd_ready_i (cam_fwd_ready_i),
+    .wprobe_valid_i  (wprobe_valid_i),
+    .wprobe_daddr_i  (wprobe_daddr_i),
+    .war_valid_o     (war_valid),
+    .war_idx_o       (war_idx),
+    .ready_i         (ready_i),
+    .pick_i          (pick_i),
+    .ctl_i           (ctl_i),
+    .merge_done_i    (merge_done_i),
+    .wq_alloc_valid_i(1'b0),
+    .wq_alloc_idx_i  ('0),
+    .cas_o           (cas_o),
+    .miss_o          (miss_o),
+    .fwd_o           (fwd_o),
+    .any_o           (any),
+    .prio_o          (prio),
+    .urgent_bank_o   (urgent_bank),
+    .urgent_act_o    (urgent_act),
+    .urgent_rd_o     (urgent_rd),
+    .hit_one_o       (hit_one),
+    .hit_two_o       (hit_two),
+    .hit_elig_o      (hit_elig),
+    .hit_aged_o      (hit_aged),
+    .rank_busy_o     (rank_busy),
+    .urgent_any_o    (urgent_any)
+  );
+
+  // ===========================================================================
+  // Picks and insertions
+  // ===========================================================================
+
+  logic             picked;
+  logic [Depth-1:0] pick_vec;
+  logic [QIdxW-1:0] ins_slot;
+  logic [Depth-1:0] ins_vec;
+  logic             cancel;
+
+  assign picked   = (ctl_i.op == QopRead) || (ctl_i.op == QopFwd);
+  assign pick_vec = picked ? (Depth'(1) << ctl_i.rq_idx) : '0;
+  assign ins_slot = u_dut.ins_idx;
+  assign ins_vec  = ins_valid_i ? (Depth'(1) << ins_slot) : '0;
+  assign cancel   = pend_valid_o && (cam_fwd_i || pend_rar_o);
+
+  // ===========================================================================
+  // Reference entries
+  // ===========================================================================
+
+  logic        [Depth-1:0] held_q;
+  opd_rq_ins_t             held_ins_q  [Depth];
+  logic        [QIdxW-1:0] order_q     [Depth];
+  logic        [QIdxW-1:0] ins_order_q [Depth];
+  logic        [Depth-1:0] fwd_q;
+  logic        [Depth-1:0] fwd_ready_q;
+  logic        [QIdxW-1:0] fwd_idx_q   [Depth];
+  logic                    last_valid_q;
+  logic        [QIdxW-1:0] last_slot_q;
+
+  logic        [  QIdxW:0] held_count;
+  logic        [  QIdxW:0] kept_count;
+  logic        [Depth-1:0] pend_vec;
+  logic        [Depth-1:0] dram;
+
+  always_comb begin
+    held_count = '0;
+    kept_count = '0;
+    for (int i = 0; i < Depth; i++) begin
+      held_count += (QIdxW + 1)'(held_q[i]);
+      kept_count += (QIdxW + 1)'(held_q[i] && !pick_vec[i]);
+    end
+  end
+
+  assign pend_vec = last_valid_q ? (Depth'(1) << last_slot_q) : '0;
+  assign dram     = held_q & ~pend_vec & ~fwd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      held_ins_q   <= '{default: opd_rq_ins_t'('0)};
+      order_q      <= '{default: '0};
+      ins_order_q  <= '{default: '0};
+      fwd_q        <= '0;
+      fwd_ready_q  <= '0;
+      fwd_idx_q    <= '{default: '0};
+      last_valid_q <= 1'b0;
+      last_slot_q  <= '0;
+    end else begin
+      // Removal closes the gap in the order
+      for (int i = 0; i < Depth; i++) begin
+        if (picked && held_q[ctl_i.rq_idx] && (order_q[ctl_i.rq_idx] < order_q[i])) begin
+          order_q[i] <= order_q[i] - 1'b1;
+        end
+        if (merge_done_i.valid && (merge_done_i.idx == fwd_idx_q[i])) begin
+          fwd_ready_q[i] <= 1'b1;
+        end
+      end
+      held_q <= (held_q & ~pick_vec) | ins_vec;
+
+      // Forward decision one cycle after the write
+      if (last_valid_q) begin
+        fwd_q[last_slot_q]       <= cam_fwd_i;
+        fwd_ready_q[last_slot_q] <= cam_fwd_ready_i;
+        fwd_idx_q[last_slot_q]   <= cam_fwd_idx_i;
+      end
+
+      last_valid_q <= ins_valid_i;
+      last_slot_q  <= ins_slot;
+      if (ins_valid_i) begin
+        held_ins_q[ins_slot]  <= ins_i;
+        order_q[ins_slot]     <= kept_count[QIdxW-1:0];
+        ins_order_q[ins_slot] <= kept_count[QIdxW-1:0];
+        fwd_q[ins_slot]       <= 1'b0;
+        fwd_ready_q[ins_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Same-line order
+  // ===========================================================================
+
+  // An entry is blocked by any older DRAM-bound read of its line, and pred
+  // is the youngest of those.
+  logic [Depth-1:0] blocked;
+  logic [Depth-1:0] newest;
+  logic [QIdxW-1:0] pred   [Depth];
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      blocked[i] = 1'b0;
+      newest[i]  = dram[i];
+      pred[i]    = '0;
+      for (int j = 0; j < Depth; j++) begin
+        if ((j != i) && dram[j] && same_line(held_ins_q[j].daddr, held_ins_q[i].daddr)) begin
+          if (order_q[j] < order_q[i]) begin
+            if (!blocked[i] || (order_q[j] > order_q[pred[i]])) begin
+              pred[i] = QIdxW'(j);
+            end
+            blocked[i] = 1'b1;
+          end else begin
+            newest[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Expected candidates
+  // ===========================================================================
+
+  logic      [  Depth-1:0] cas_elig;
+  logic      [  Depth-1:0] miss_elig;
+  logic      [  Depth-1:0] fwd_elig;
+  opd_prio_e               entry_prio [Depth];
+  logic      [ GroupW-1:0] entry_group[Depth];
+  logic      [        2:0] cas_key    [Depth];
+  logic      [        2:0] miss_key   [Depth];
+  logic      [        2:0] fwd_key    [Depth];
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      logic [BankW-1:0] bank;
+      bank           = bank_index(held_ins_q[i].daddr);
+      entry_prio[i]  = opd_prio_e'({u_dut.aged_q[i],
+                                    (held_ins_q[i].cls == ClsUrgent) || u_dut.lent_q[i]});
+      entry_group[i] = {held_ins_q[i].daddr.rank, held_ins_q[i].daddr.bg};
+      cas_elig[i]    = dram[i] && !blocked[i] && u_dut.hit_q[i];
+      miss_elig[i]   = dram[i] && !blocked[i] && !u_dut.hit_q[i];
+      fwd_elig[i]    = held_q[i] && !pend_vec[i] && fwd_q[i] && fwd_ready_q[i];
+      cas_key[i]     = {entry_prio[i], ready_i.rd[bank]};
+      miss_key[i]    = {entry_prio[i], ready_i.act[bank] || ready_i.pre[bank]};
+      fwd_key[i]     = {entry_prio[i], 1'b0};
+    end
+  end
+
+  // Highest key first, the oldest of equal keys next. The pick of this cycle
+  // empties the slot, and an empty slot takes the read being written.
+  function automatic expect_t choose(logic [Depth-1:0] elig, logic [2:0] key[Depth],
+                                     logic fill);
+    expect_t    result;
+    logic [2:0] best_key;
+    result   = '0;
+    best_key = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (elig[i] && (!result.valid || (key[i] > best_key) ||
+                      ((key[i] == best_key) && (order_q[i] < order_q[result.idx])))) begin
+        result.valid = 1'b1;
+        result.idx   = QIdxW'(i);
+        result.prio  = entry_prio[i];
+        best_key     = key[i];
+      end
+    end
+    if (result.valid && pick_vec[result.idx]) begin
+      result.valid = 1'b0;
+    end
+    if (!result.valid && fill) begin
+      result.valid = 1'b1;
+      result.fresh = 1'b1;
+      result.idx   = ins_slot;
+      result.prio  = (ins_i.cls == ClsUrgent) ? PrioUrgent : PrioNormal;
+    end
+    if (!result.valid) begin
+      result = '0;
+    end
+    return result;
+  endfunction
+
+  expect_t cas_next [NumGroups];
+  expect_t miss_next[NumGroups];
+  expect_t fwd_next;
+  expect_t cas_q    [NumGroups];
+  expect_t miss_q   [NumGroups];
+  expect_t fwd_exp_q;
+
+  // Set when a younger read is chosen over an older eligible one
+  logic overtaken;
+
+  always_comb begin
+    overtaken = 1'b0;
+    for (int g = 0; g < NumGroups; g++) begin
+      logic [Depth-1:0] in_group;
+      logic             ins_here;
+      for (int i = 0; i < Depth; i++) begin
+        in_group[i] = entry_group[i] == GroupW'(g);
+      end
+      ins_here     = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(g));
+      cas_next[g]  = choose(cas_elig & in_group, cas_key, ins_here && ins_hit_fill_i);
+      miss_next[g] = choose(miss_elig & in_group, miss_key, ins_here && !ins_hit_fill_i);
+      // A read written into the miss slot is presented as an ordinary one
+      miss_next[g].fresh = 1'b0;
+      for (int i = 0; i < Depth; i++) begin
+        if (cas_next[g].valid && !cas_next[g].fresh && cas_elig[i] && in_group[i] &&
+            (order_q[i] < order_q[cas_next[g].idx])) begin
+          overtaken = 1'b1;
+        end
+      end
+    end
+    fwd_next = choose(fwd_elig, fwd_key, 1'b0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_q     <= '{default: expect_t'('0)};
+      miss_q    <= '{default: expect_t'('0)};
+      fwd_exp_q <= '0;
+    end else begin
+      cas_q     <= cas_next;
+      miss_q    <= miss_next;
+      fwd_exp_q <= fwd_next;
+    end
+  end
+
+  // ===========================================================================
+  // Presented candidates
+  // ===========================================================================
+
+  localparam int unsigned NumCand = 2 * NumGroups + 1;
+
+  opd_qcand_t             cand       [NumCand];
+  expect_t                cand_exp   [NumCand];
+  logic       [Depth-1:0] presented;
+  logic                   cands_ok;
+  logic                   cands_held;
+  logic                   cands_unique;
+
+  function automatic logic same_cand(opd_qcand_t actual, expect_t expected);
+    if (!expected.valid) begin
+      return !actual.valid;
+    end
+    return actual.valid && (actual.fresh == expected.fresh) && (actual.idx == expected.idx) &&
+           (actual.prio == expected.prio);
+  endfunction
+
+  // A candidate carries the payload of the read held in its slot
+  function automatic logic cand_payload(opd_qcand_t actual, logic is_fwd);
+    opd_rq_ins_t entry;
+    if (!actual.valid) begin
+      return 1'b1;
+    end
+    if (int'(actual.idx) >= Depth) begin
+      return 1'b0;
+    end
+    entry = held_ins_q[actual.idx];
+    return held_q[actual.idx] && (actual.daddr == entry.daddr) && (actual.port == entry.port) &&
+           (actual.slot == entry.slot) && (actual.scrub == (entry.cls == ClsScrub)) &&
+           (!is_fwd || (actual.widx == fwd_idx_q[actual.idx]));
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        cand[r*NumBg+g]               = cas_o[r][g];
+        cand[NumGroups+r*NumBg+g]     = miss_o[r][g];
+        cand_exp[r*NumBg+g]           = cas_q[r*NumBg+g];
+        cand_exp[NumGroups+r*NumBg+g] = miss_q[r*NumBg+g];
+      end
+    end
+    cand[NumCand-1]     = fwd_o;
+    cand_exp[NumCand-1] = fwd_exp_q;
+
+    cands_ok     = 1'b1;
+    cands_held   = 1'b1;
+    cands_unique = 1'b1;
+    presented    = '0;
+    for (int c = 0; c < NumCand; c++) begin
+      cands_ok   &= same_cand(cand[c], cand_exp[c]);
+      cands_held &= cand_payload(cand[c], c == NumCand - 1);
+      if (cand[c].valid) begin
+        presented |= Depth'(1) << cand[c].idx;
+      end
+      for (int d = c + 1; d < NumCand; d++) begin
+        if (cand[c].valid && cand[d].valid && (cand[c].idx == cand[d].idx)) begin
+          cands_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cover helpers
+  // ===========================================================================
+
+  logic [Depth-1:0] was_blocked_q;
+  logic             dependent_pick;
+  logic             fresh_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      was_blocked_q <= '0;
+    end else begin
+      was_blocked_q <= (was_blocked_q | (dram & blocked)) & ~ins_vec;
+    end
+  end
+
+  assign dependent_pick = (ctl_i.op == QopRead) && was_blocked_q[ctl_i.rq_idx];
+  assign fresh_pick     = (ctl_i.op == QopRead) && pend_vec[ctl_i.rq_idx];
+
+  // ===========================================================================
+  // Safety checks
+  // ===========================================================================
+
+  logic ins_free;
+  logic pick_held;
+  logic read_in_order;
+  logic fwd_pick_ready;
+  logic payload_kept;
+  logic order_ok;
+  logic matrix_ok;
+  logic entry_state_ok;
+  logic pend_ok;
+
+  assign ins_free  = !ins_valid_i || ((int'(ins_slot) < Depth) && !held_q[ins_slot]);
+  assign pick_held = !picked || ((int'(ctl_i.rq_idx) < Depth) && held_q[ctl_i.rq_idx]);
+  assign read_in_order = (ctl_i.op != QopRead) || (!blocked[ctl_i.rq_idx] &&
+      !(pend_vec[ctl_i.rq_idx] ? cam_fwd_i : fwd_q[ctl_i.rq_idx]));
+  assign fwd_pick_ready = (ctl_i.op != QopFwd) || (!pend_vec[ctl_i.rq_idx] &&
+      fwd_q[ctl_i.rq_idx] && fwd_ready_q[ctl_i.rq_idx]);
+  assign pend_ok = (pend_valid_o == last_valid_q) && (!last_valid_q ||
+      ((u_dut.pend_idx_q == last_slot_q) && (int'(last_slot_q) < Depth) && held_q[last_slot_q] &&
+       ((QIdxW + 1)'(order_q[last_slot_q]) == held_count - 1'b1)));
+
+  always_comb begin
+    payload_kept   = 1'b1;
+    order_ok       = 1'b1;
+    matrix_ok      = 1'b1;
+    entry_state_ok = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      matrix_ok &= !u_dut.older[i][i];
+      if (held_q[i]) begin
+        payload_kept &= (u_dut.daddr_q[i] == held_ins_q[i].daddr) &&
+                        (u_dut.cls_q[i] == held_ins_q[i].cls) &&
+                        (u_dut.port_q[i] == held_ins_q[i].port) &&
+                        (u_dut.slot_q[i] == held_ins_q[i].slot);
+        order_ok &= (QIdxW + 1)'(order_q[i]) < held_count;
+        for (int j = 0; j < Depth; j++) begin
+          if ((j != i) && held_q[j]) begin
+            order_ok  &= order_q[i] != order_q[j];
+            matrix_ok &= u_dut.older[i][j] == (order_q[j] < order_q[i]);
+          end
+        end
+
+        // Forward and same-line state of the design
+        if (pend_vec[i]) begin
+          entry_state_ok &= !u_dut.fwd_q[i] && !u_dut.fwd_ready_q[i] && !u_dut.rar_q[i] &&
+                            !u_dut.newest_q[i];
+        end else begin
+          entry_state_ok &= (u_dut.fwd_q[i] == fwd_q[i]) &&
+                            (u_dut.rar_q[i] == (dram[i] && blocked[i])) &&
+                            (u_dut.newest_q[i] == newest[i]);
+          if (fwd_q[i]) begin
+            entry_state_ok &= (u_dut.fwd_idx_q[i] == fwd_idx_q[i]) &&
+                              (u_dut.fwd_ready_q[i] == fwd_ready_q[i]);
+          end
+          if (dram[i] && blocked[i]) begin
+            entry_state_ok &= u_dut.rar_idx_q[i] == pred[i];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fair environment and starvation bound
+  // ===========================================================================
+
+  typedef logic [3:0] gap_t;
+  typedef logic [7:0] pass_t;
+
+  gap_t   [NumBanks-1:0] ready_gap_q;
+  gap_t                  merge_wait_q[Depth];
+  count_t                wait_q      [Depth];
+  count_t                idle_q;
+  count_t                stay_q;
+  count_t                settled_q;
+  pass_t                 pass_q;
+
+  logic   [   Depth-1:0] oldest;
+  logic   [   QIdxW-1:0] oldest_idx;
+  logic                  settled;
+  logic   [   BankW-1:0] oldest_bank;
+
+  always_comb begin
+    oldest_idx = '0;
+    for (int i = 0; i < Depth; i++) begin
+      oldest[i] = held_q[i] && (order_q[i] == '0);
+      if (oldest[i]) begin
+        oldest_idx = QIdxW'(i);
+      end
+    end
+    oldest_bank = bank_index(held_ins_q[oldest_idx].daddr);
+  end
+
+  // The oldest read is settled once it is aged and eligible, and stays so
+  assign settled = |(oldest & u_dut.aged_q & (cas_elig | miss_elig | fwd_elig));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_gap_q  <= '0;
+      merge_wait_q <= '{default: '0};
+      wait_q       <= '{default: '0};
+      pass_q       <= '0;
+      idle_q       <= '0;
+      stay_q       <= '0;
+      settled_q    <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (ready_i.rd[b] && (ready_i.act[b] || ready_i.pre[b])) begin
+          ready_gap_q[b] <= '0;
+        end else if (ready_gap_q[b] != '1) begin
+          ready_gap_q[b] <= ready_gap_q[b] + 1'b1;
+        end
+      end
+      for (int i = 0; i < Depth; i++) begin
+        if (!(held_q[i] && !pend_vec[i] && fwd_q[i] && !fwd_ready_q[i])) begin
+          merge_wait_q[i] <= '0;
+        end else if (merge_wait_q[i] != '1) begin
+          merge_wait_q[i] <= merge_wait_q[i] + 1'b1;
+        end
+        wait_q[i] <= held_q[i] ? bump(wait_q[i]) : '0;
+        if (ins_vec[i]) begin
+          wait_q[i] <= '0;
+        end
+      end
+
+      // The oldest read, restarted when it leaves
+      if (!(|held_q) || (|(oldest & pick_vec))) begin
+        idle_q    <= '0;
+        stay_q    <= '0;
+        settled_q <= '0;
+        pass_q    <= '0;
+      end else begin
+        idle_q    <= (|(oldest & presented)) ? '0 : bump(idle_q);
+        stay_q    <= bump(stay_q);
+        settled_q <= settled ? bump(settled_q) : '0;
+        if ((|(oldest & presented)) && (pass_q != '1)) begin
+          pass_q <= pass_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [Depth-1:0] class_ok;
+  logic [Depth-1:0] age_ok;
+  logic [Depth-1:0] merge_ok;
+  logic [Depth-1:0] fair_state;
+  logic             ready_fair;
+  logic             merge_fair;
+  logic [Depth-1:0] credit_ok;
+  logic [Depth-1:0] in_time;
+
+  always_comb begin
+    ready_fair = 1'b1;
+    for (int b = 0; b < NumBanks; b++) begin
+      ready_fair &= ready_gap_q[b] < gap_t'(ReadyGap);
+    end
+    merge_fair = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      merge_fair &= merge_wait_q[i] < gap_t'(MergeWait);
+
+      // Each earlier departure of the oldest took less than Credit cycles
+      credit_ok[i] = !held_q[i] || ((order_q[i] <= ins_order_q[i]) &&
+          (int'(ins_order_q[i]) < Depth) && (32'(wait_q[i]) <=
+          (32'(ins_order_q[i]) - 32'(order_q[i])) * Credit + 32'(stay_q)));
+      in_time[i] = !held_q[i] || (32'(wait_q[i]) < Bound);
+
+      // Class, age, aging and merge wait of a read without urgent traffic
+      class_ok[i] = (held_ins_q[i].cls != ClsUrgent) && !u_dut.lent_q[i] &&
+                    (u_dut.age_cls_q[i] == age_class(held_ins_q[i].cls));
+      age_ok[i] = (u_dut.age_q[i] == wait_q[i]) && (!pend_vec[i] || (wait_q[i] == '0)) &&
+                  (u_dut.aged_q[i] == ((wait_q[i] != '0) &&
+                   ((wait_q[i] - 1'b1) >= age_thr_i[age_class(held_ins_q[i].cls)])));
+      merge_ok[i] = (merge_wait_q[i] == '0) || (count_t'(merge_wait_q[i]) == wait_q[i] - 1'b1);
+      if (!pend_vec[i] && fwd_q[i] && !fwd_ready_q[i]) begin
+        merge_ok[i] = count_t'(merge_wait_q[i]) == wait_q[i] - 1'b1;
+      end
+      fair_state[i] = !held_q[i] || (class_ok[i] && age_ok[i] && merge_ok[i]);
+    end
+  end
+
+  // Once settled, the oldest read is selected in every cycle its bank is
+  // ready, so it goes unpresented for less than ReadyGap cycles. Before, it
+  // is younger than Settle cycles.
+  logic oldest_counts;
+  logic oldest_young;
+  logic oldest_shown;
+  logic oldest_gap;
+  logic stay_credit;
+  gap_t gap;
+
+  assign gap = ready_gap_q[oldest_bank];
+  assign oldest_counts = (idle_q <= stay_q) && (stay_q <= wait_q[oldest_idx]) &&
+                         (32'(stay_q) <= 32'(settled_q) + Settle + 1) &&
+                         (settled_q <= stay_q);
+  assign oldest_young = settled || (wait_q[oldest_idx] <= count_t'(Settle));
+  assign oldest_shown = !((settled_q != '0) && (gap == '0)) || (|(oldest & presented));
+  assign oldest_gap = ((gap == '0) || (settled_q <= count_t'(gap)) ||
+                       (idle_q < count_t'(gap))) &&
+                      ((gap != '0) || (settled_q <= count_t'(ReadyGap)) ||
+                       (idle_q < count_t'(ReadyGap)));
+  assign stay_credit = 32'(stay_q) <= 32'(pass_q) * IdleBound + 32'(idle_q);
+
+  // The scheduler picks the oldest read by its Passes-th presentation
+  logic pass_fair;
+
+  assign pass_fair = !(|held_q) || (pass_q < pass_t'(Passes));
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  // The scheduler picks a presented CAS or forward candidate and never a
+  // fresh read that its CAM withdraws.
+  logic pick_legal;
+  logic fwd_legal;
+  logic hit_legal;
+  logic ins_legal;
+  logic fair_config;
+
+  always_comb begin
+    pick_legal = 1'b0;
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        if (cas_o[r][g].valid && (cas_o[r][g].idx == ctl_i.rq_idx) &&
+            !(cas_o[r][g].fresh && cancel)) begin
+          pick_legal = 1'b1;
+        end
+      end
+    end
+    if (ctl_i.op == QopFwd) begin
+      pick_legal = fwd_o.valid && (fwd_o.idx == ctl_i.rq_idx);
+    end else if (ctl_i.op != QopRead) begin
+      pick_legal = 1'b1;
+    end
+  end
+
+  assign fwd_legal = !cam_fwd_i || (pend_valid_o && (pend_cls_o != ClsScrub));
+  assign hit_legal = ins_hit_i == row_hit_next(ins_i.daddr, ins_hit_fill_i, pick_i);
+  assign ins_legal = (ins_i.cls inside {ClsNormal, ClsUrgent, ClsScrub}) &&
+                     (!ins_valid_i || (free_o != '0));
+  assign fair_config = (ins_i.cls != ClsUrgent) && (age_thr_i[AgeClsRead] <= AgeW'(ThrMax)) &&
+                       (age_thr_i[AgeClsScrub] <= AgeW'(ThrMax));
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+`ifdef FORMAL
+  logic                 started_q = 1'b0;
+  logic [3:0][AgeW-1:0] age_thr_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    age_thr_q <= age_thr_i;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni) begin
+      assume (pick_legal);
+      assume (fwd_legal);
+      assume (hit_legal);
+      assume (ins_legal);
+      if (Fair) begin
+        assume (fair_config);
+        assume (ready_fair);
+        assume (merge_fair);
+        assume (age_thr_i == age_thr_q);
+        if (Passes != 0) begin
+          assume (pass_fair);
+        end
+      end
+    end
+  end
+
+  // Nothing lost
+  a_ins_free :
+  assert property (@(posedge clk_i) !rst_ni || ins_free);
+  a_valid_match :
+  assert property (@(posedge clk_i) !rst_ni || (u_dut.valid_q == held_q));
+  a_payload_kept :
+  assert property (@(posedge clk_i) !rst_ni || payload_kept);
+
+  // Nothing duplicated
+  a_pick_held :
+  assert property (@(posedge clk_i) !rst_ni || pick_held);
+  a_cands_held :
+  assert property (@(posedge clk_i) !rst_ni || cands_held);
+  a_cands_unique :
+  assert property (@(posedge clk_i) !rst_ni || cands_unique);
+  a_free_count :
+  assert property (@(posedge clk_i) !rst_ni || (free_o == (QIdxW + 1)'(Depth) - held_count));
+
+  // Order
+  a_read_in_order :
+  assert property (@(posedge clk_i) !rst_ni || read_in_order);
+  a_fwd_pick_ready :
+  assert property (@(posedge clk_i) !rst_ni || fwd_pick_ready);
+  a_cands_ordered :
+  assert property (@(posedge clk_i) !rst_ni || cands_ok);
+
+  // Reference state
+  a_order :
+  assert property (@(posedge clk_i) !rst_ni || order_ok);
+  a_matrix :
+  assert property (@(posedge clk_i) !rst_ni || matrix_ok);
+  a_entry_state :
+  assert property (@(posedge clk_i) !rst_ni || entry_state_ok);
+  a_pend :
+  assert property (@(posedge clk_i) !rst_ni || pend_ok);
+
+  // No starvation
+  if (Fair) begin : g_fair
+    a_fair_state :
+    assert property (@(posedge clk_i) !rst_ni || (&fair_state));
+    a_oldest_counts :
+    assert property (@(posedge clk_i) !rst_ni || !(|held_q) || oldest_counts);
+    a_oldest_young :
+    assert property (@(posedge clk_i) !rst_ni || !(|held_q) || oldest_young);
+    a_oldest_shown :
+    assert property (@(posedge clk_i) !rst_ni || !(|held_q) || oldest_shown);
+    a_oldest_gap :
+    assert property (@(posedge clk_i) !rst_ni || !(|held_q) || oldest_gap);
+    a_oldest_presented :
+    assert property (@(posedge clk_i) !rst_ni || !(|held_q) || (idle_q < count_t'(IdleBound)));
+  end
+  if (Fair && (Passes != 0)) begin : g_bound
+    a_stay_credit :
+    assert property (@(posedge clk_i) !rst_ni || !(|held_q) || stay_credit);
+    a_credit :
+    assert property (@(posedge clk_i) !rst_ni || (&credit_ok));
+    a_picked_in_time :
+    assert property (@(posedge clk_i) !rst_ni || (&in_time));
+  end
+
+  // Reachability
+  c_full :
+  cover property (@(posedge clk_i) rst_ni && (free_o == '0));
+  c_fresh_pick :
+  cover property (@(posedge clk_i) rst_ni && fresh_pick);
+  c_fwd_pick :
+  cover property (@(posedge clk_i) rst_ni && (ctl_i.op == QopFwd));
+  c_dependent_pick :
+  cover property (@(posedge clk_i) rst_ni && dependent_pick);
+  c_overtaken :
+  cover property (@(posedge clk_i) rst_ni && overtaken);
+  if (Fair && (Passes != 0)) begin : g_bound_cover
+    c_passed_over :
+    cover property (@(posedge clk_i) rst_ni && (|(oldest & pick_vec)) && (pass_q >= pass_t'(2)));
+    c_late_pick :
+    cover property (@(posedge clk_i) rst_ni && picked && (wait_q[ctl_i.rq_idx] >= count_t'(6)));
+    c_oldest_idle :
+    cover property (@(posedge clk_i) rst_ni && (idle_q >= count_t'(3)));
+  end
+`else
+  a_env_pick_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_legal);
+  a_env_fwd_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_legal);
+  a_env_hit_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_legal);
+  a_env_ins_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_legal);
+
+  a_ins_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> ins_free);
+  a_valid_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.valid_q == held_q);
+  a_payload_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) payload_kept);
+
+  a_pick_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked |-> pick_held);
+  a_cands_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cands_held);
+  a_cands_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cands_unique);
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_o == (QIdxW + 1)'(Depth) - held_count);
+
+  a_read_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_i.op == QopRead) |-> read_in_order);
+  a_fwd_pick_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctl_i.op == QopFwd) |-> fwd_pick_ready);
+  a_cands_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cands_ok);
+
+  a_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+  a_matrix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) matrix_ok);
+  a_entry_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_state_ok);
+  a_pend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_ok);
+
+  if (Fair) begin : g_fair
+    a_env_fair_config :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fair_config);
+    a_env_ready_fair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ready_fair);
+    a_env_merge_fair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fair);
+    a_env_thr_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(age_thr_i));
+
+    a_fair_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &fair_state);
+    a_oldest_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|held_q) |-> oldest_counts);
+    a_oldest_young :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|held_q) |-> oldest_young);
+    a_oldest_shown :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|held_q) |-> oldest_shown);
+    a_oldest_gap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|held_q) |-> oldest_gap);
+    a_oldest_presented :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|held_q) |-> (idle_q < count_t'(IdleBound)));
+  end
+  if (Fair && (Passes != 0)) begin : g_bound
+    a_env_pass_fair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pass_fair);
+
+    a_stay_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (|held_q) |-> stay_credit);
+    a_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &credit_ok);
+    a_picked_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) &in_time);
+  end
+
+  c_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_o == '0);
+  c_fresh_pick :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fresh_pick);
+  c_fwd_pick :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ctl_i.op == QopFwd);
+  c_dependent_pick :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dependent_pick);
+  c_overtaken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) overtaken);
+  if (Fair && (Passes != 0)) begin : g_bound_cover
+    c_passed_over :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (|(oldest & pick_vec)) && (pass_q >= pass_t'(2)));
+    c_late_pick :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      picked && (wait_q[ctl_i.rq_idx] >= count_t'(6)));
+    c_oldest_idle :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) idle_q >= count_t'(3));
+  end
+`endif
+
+endmodule

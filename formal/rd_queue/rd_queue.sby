@@ -1,0 +1,45 @@
+# =============================================================================
+# rd_queue.sby : nothing lost, duplicated or starved in opd_rd_queue
+# =============================================================================
+
+# Run from the repository root. Every task builds a queue of four entries.
+# prove checks the reference queue, same-line order and candidate order under
+# any legal scheduler. present adds the fair environment and checks that the
+# oldest read is presented at least once in every 8 cycles. live adds the
+# rule that the oldest read is picked by its fourth presentation and checks
+# that every read is picked within 128 cycles. These three are unbounded
+# proofs by k-induction at depth 2. cover is bounded at 10 cycles and must
+# reach every cover of the live environment.
+
+[tasks]
+prove : default
+present
+live
+cover
+
+[options]
+prove: mode prove
+present: mode prove
+live: mode prove
+cover: mode cover
+prove: depth 2
+present: depth 2
+live: depth 2
+cover: depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+prove: read_slang -DFORMAL -DSYNTHESIS --top opd_rd_queue_harness -G Depth=4 opd_pkg.sv opd_age_matrix.sv opd_age_pick.sv opd_rd_queue.sv opd_rd_queue_harness.sv
+present: read_slang -DFORMAL -DSYNTHESIS --top opd_rd_queue_harness -G Depth=4 -G Fair=1 opd_pkg.sv opd_age_matrix.sv opd_age_pick.sv opd_rd_queue.sv opd_rd_queue_harness.sv
+live: read_slang -DFORMAL -DSYNTHESIS --top opd_rd_queue_harness -G Depth=4 -G Fair=1 -G Passes=4 opd_pkg.sv opd_age_matrix.sv opd_age_pick.sv opd_rd_queue.sv opd_rd_queue_harness.sv
+cover: read_slang -DFORMAL -DSYNTHESIS --top opd_rd_queue_harness -G Depth=4 -G Fair=1 -G Passes=4 opd_pkg.sv opd_age_matrix.sv opd_age_pick.sv opd_rd_queue.sv opd_rd_queue_harness.sv
+prep -top opd_rd_queue_harness
+
+[files]
+rtl/opd_pkg.sv
+rtl/opd_age_matrix.sv
+rtl/opd_age_pick.sv
+rtl/opd_rd_queue.sv
+formal/rd_queue/opd_rd_queue_harness.sv
