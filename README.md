@@ -57,6 +57,8 @@ Every figure below comes from the target named beside it.
 | Urgent read, AR to last R, DDR4-3200 | 128 cycles | 57 cycles | `make test` (`urgent_bound`) |
 | Sequential two-port read occupancy | 90% | 99.9% | `make test` (`seq_bw`) |
 | Random 2:1 mix, share of ideal scheduler | 85% | 92.7% | `make test` (`rand_bw`) |
+| Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
+| Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 
 ## Known issues
 
@@ -89,8 +91,10 @@ the suite.
   built (second review case S3). ZQCS has such a deadline.
 - `make synth` did not finish within the session: ABC mapping of the 64-entry
   pick trees takes several minutes per instance, so no full-design timing
-  figure is reported. The proof that the read queue loses, duplicates and
-  starves nothing is not in the repository yet.
+  figure is reported.
+- The read-queue proofs run on a four-entry queue, and the starvation bound
+  assumes a fair scheduler and no urgent reads. The 64-entry queue is covered
+  by simulation only.
 - `make ci` takes about 40 minutes on eight cores, mostly the 30 mutant
   builds, against an aim of ten.
 
