@@ -402,6 +402,23 @@ task automatic test_zq();
     if (longest > busy_limit)
       tb_log::error($sformatf("rank %0d: ZQCS %0d cycles apart under traffic, limit %0d", r,
                               longest, busy_limit));
+
+    // A busy rank calibrates right after a refresh, unless its ZQCS is late
+    for (int k = idle_count[r] + 1; k < watch_times[r][CmdZqcs].size(); k++) begin
+      longint zq_time;
+      longint gap;
+      bit     after_ref;
+      zq_time   = watch_times[r][CmdZqcs][k];
+      gap       = zq_time - watch_times[r][CmdZqcs][k-1];
+      after_ref = 1'b0;
+      foreach (watch_times[r][CmdRef][i]) begin
+        if (watch_times[r][CmdRef][i] <= zq_time &&
+            zq_time - watch_times[r][CmdRef][i] <= model.rfc_cycles + 64)
+          after_ref = 1'b1;
+      end
+      if (!after_ref && gap < 2 * interval)
+        tb_log::error($sformatf("rank %0d: busy ZQCS at %0d not right after a REF", r, zq_time));
+    end
   end
   check_refresh_totals();
 endtask

@@ -59,6 +59,7 @@ Every figure below comes from the target named beside it.
 | Random 2:1 mix, share of ideal scheduler | 85% | 92.7% | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 24 of 30 killed, 2 proved equivalent, 2 waived, 2 not counted (see below) | `make mutants` |
 
 ## Known issues
 
@@ -97,6 +98,11 @@ the suite.
   by simulation only.
 - `make ci` takes about 40 minutes on eight cores, mostly the 30 mutant
   builds, against an aim of ten.
+- The last full `make ci` run failed at its mutants step: M24 survived and
+  M16 was not applied (its line had moved and its text was not unique). M24
+  is now killed by a stricter `zq` test and the mutant script finds a moved
+  line by its nearest match, but `make mutants` has not been rerun in full
+  since; the two rows are the "not counted" entries above.
 
 ## Using it
 
