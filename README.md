@@ -100,9 +100,9 @@ the suite.
   builds, against an aim of ten.
 - The last full `make ci` run failed at its mutants step: M24 survived and
   M16 was not applied (its line had moved and its text was not unique). M24
-  is now killed by a stricter `zq` test and the mutant script finds a moved
-  line by its nearest match, but `make mutants` has not been rerun in full
-  since; the two rows are the "not counted" entries above.
+  is now killed by a stricter `zq` test, and the moved line of M16 is
+  recorded again, but `make mutants` has not been rerun in full since; the
+  two rows are the "not counted" entries above.
 
 ## Using it
 
