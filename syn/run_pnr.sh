@@ -44,6 +44,9 @@ run_unit() {
 export -f run_unit
 export root out
 
-grep -v '^#' "$units" | awk 'NF' | xargs -P "${PNR_JOBS:-2}" -L 1 bash -c 'run_unit "$@"' _
+# PNR_UNITS lays out only the units it names, and the check still reads every
+# unit of the list from this folder
+grep -v '^#' "$units" | awk -v only=" ${PNR_UNITS:-} " 'NF && (only ~ /^ *$/ || index(only, " " $1 " "))' \
+  | xargs -P "${PNR_JOBS:-2}" -L 1 bash -c 'run_unit "$@"' _
 
 python3 "$root/syn/check_pnr.py" "$out" "$units"
