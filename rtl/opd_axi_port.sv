@@ -5,9 +5,11 @@
 module opd_axi_port
   import opd_pkg::*;
 #(
-    parameter type         axi_req_t = opd_axi_req_t,
-    parameter type         axi_rsp_t = opd_axi_rsp_t,
-    parameter int unsigned PortIdx   = 0
+    parameter type         axi_req_t  = opd_axi_req_t,
+    parameter type         axi_rsp_t  = opd_axi_rsp_t,
+    parameter int unsigned PortIdx    = 0,
+    parameter int unsigned RobEntries = RobDepth,
+    parameter int unsigned ReadBursts = PortBursts
 ) (
     input logic     clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a synchronous use
@@ -69,9 +71,9 @@ module opd_axi_port
   logic        [   PortIds-1:0]                id_valid;
   logic        [   PortIds-1:0]                id_urgent;
   logic        [   PortIds-1:0][BurstIdxW-1:0] r_head;
-  logic        [PortBursts-1:0]                split_done;
-  logic        [PortBursts-1:0]                has_next;
-  logic        [PortBursts-1:0][BurstIdxW-1:0] next;
+  logic        [ReadBursts-1:0]                split_done;
+  logic        [ReadBursts-1:0]                has_next;
+  logic        [ReadBursts-1:0][BurstIdxW-1:0] next;
   logic                                        r_done;
   logic        [ BurstIdxW-1:0]                r_done_burst;
   logic                                        r_busy;
@@ -86,7 +88,8 @@ module opd_axi_port
   logic                                        r_valid;
 
   opd_axi_rd_split #(
-      .PortIdx(PortIdx)
+      .PortIdx(PortIdx),
+      .Bursts (ReadBursts)
   ) u_rd_split (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -124,7 +127,9 @@ module opd_axi_port
   );
 
   opd_rob #(
-      .PortIdx(PortIdx)
+      .PortIdx   (PortIdx),
+      .RobEntries(RobEntries),
+      .Bursts    (ReadBursts)
   ) u_rob (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -5,7 +5,8 @@
 module opd_axi_rd_split
   import opd_pkg::*;
 #(
-    parameter int unsigned PortIdx = 0
+    parameter int unsigned PortIdx = 0,
+    parameter int unsigned Bursts  = PortBursts
 ) (
     input logic     clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a synchronous use
@@ -35,12 +36,12 @@ module opd_axi_rd_split
     output logic                        alloc_decerr_o,
 
     // Table view for the R side
-    output logic [   PortIds-1:0]                id_valid_o,
-    output logic [   PortIds-1:0]                id_urgent_o,
-    output logic [   PortIds-1:0][BurstIdxW-1:0] r_head_o,
-    output logic [PortBursts-1:0]                split_done_o,
-    output logic [PortBursts-1:0]                has_next_o,
-    output logic [PortBursts-1:0][BurstIdxW-1:0] next_o,
+    output logic [PortIds-1:0]                id_valid_o,
+    output logic [PortIds-1:0]                id_urgent_o,
+    output logic [PortIds-1:0][BurstIdxW-1:0] r_head_o,
+    output logic [ Bursts-1:0]                split_done_o,
+    output logic [ Bursts-1:0]                has_next_o,
+    output logic [ Bursts-1:0][BurstIdxW-1:0] next_o,
 
     // R side events
     input logic                 r_done_i,
@@ -155,34 +156,34 @@ module opd_axi_rd_split
   // ===========================================================================
 
   // ID entries
-  logic           [   PortIds-1:0]                id_valid_q;
-  logic           [   PortIds-1:0][   AxiIdW-1:0] id_q;
-  logic           [   PortIds-1:0]                split_any_q;
-  logic           [   PortIds-1:0][BurstIdxW-1:0] split_head_q;
-  logic           [   PortIds-1:0][BurstIdxW-1:0] r_head_q;
-  logic           [   PortIds-1:0][BurstIdxW-1:0] tail_q;
-  logic           [   PortIds-1:0][     CntW-1:0] urgent_cnt_q;
-  logic           [   PortIds-1:0][     CntW-1:0] normal_cnt_q;
-  logic           [   PortIds-1:0]                lent_q;
-  logic           [   PortIds-1:0]                id_urgent;
+  logic           [  PortIds-1:0]                id_valid_q;
+  logic           [  PortIds-1:0][   AxiIdW-1:0] id_q;
+  logic           [  PortIds-1:0]                split_any_q;
+  logic           [  PortIds-1:0][BurstIdxW-1:0] split_head_q;
+  logic           [  PortIds-1:0][BurstIdxW-1:0] r_head_q;
+  logic           [  PortIds-1:0][BurstIdxW-1:0] tail_q;
+  logic           [  PortIds-1:0][     CntW-1:0] urgent_cnt_q;
+  logic           [  PortIds-1:0][     CntW-1:0] normal_cnt_q;
+  logic           [  PortIds-1:0]                lent_q;
+  logic           [  PortIds-1:0]                id_urgent;
 
   // Burst entries
-  logic           [PortBursts-1:0]                b_valid_q;
-  logic           [PortBursts-1:0]                b_queued_q;
-  logic           [PortBursts-1:0][  PortIdW-1:0] b_tid_q;
-  logic           [PortBursts-1:0][BurstIdxW-1:0] b_next_q;
-  logic           [PortBursts-1:0]                b_has_next_q;
-  logic           [PortBursts-1:0]                b_urgent_q;
-  logic           [PortBursts-1:0]                b_split_done_q;
-  logic           [PortBursts-1:0][LineAddrW-1:0] b_line_q;
-  logic           [PortBursts-1:0][   VisitW-1:0] b_visit_q;
-  logic           [PortBursts-1:0][   VisitW-1:0] b_last_visit_q;
-  logic           [PortBursts-1:0][WrapLineW-1:0] b_wrap_lines_q;
-  opd_axi_burst_e [PortBursts-1:0]                b_burst_q;
-  logic           [PortBursts-1:0][     AgeW-1:0] b_stamp_q;
-  logic           [PortBursts-1:0][          1:0] b_epoch_q;
-  logic           [ BurstCntW-1:0]                bursts_q;
-  logic           [      AgeW-1:0]                now_q;
+  logic           [   Bursts-1:0]                b_valid_q;
+  logic           [   Bursts-1:0]                b_queued_q;
+  logic           [   Bursts-1:0][  PortIdW-1:0] b_tid_q;
+  logic           [   Bursts-1:0][BurstIdxW-1:0] b_next_q;
+  logic           [   Bursts-1:0]                b_has_next_q;
+  logic           [   Bursts-1:0]                b_urgent_q;
+  logic           [   Bursts-1:0]                b_split_done_q;
+  logic           [   Bursts-1:0][LineAddrW-1:0] b_line_q;
+  logic           [   Bursts-1:0][   VisitW-1:0] b_visit_q;
+  logic           [   Bursts-1:0][   VisitW-1:0] b_last_visit_q;
+  logic           [   Bursts-1:0][WrapLineW-1:0] b_wrap_lines_q;
+  opd_axi_burst_e [   Bursts-1:0]                b_burst_q;
+  logic           [   Bursts-1:0][     AgeW-1:0] b_stamp_q;
+  logic           [   Bursts-1:0][          1:0] b_epoch_q;
+  logic           [BurstCntW-1:0]                bursts_q;
+  logic           [     AgeW-1:0]                now_q;
 
   for (genvar e = 0; e < PortIds; e++) begin : g_id_urgent
     assign id_urgent[e] = (urgent_cnt_q[e] != '0) || lent_q[e];
@@ -236,7 +237,7 @@ module opd_axi_rd_split
   always_comb begin
     burst_free_any = 1'b0;
     burst_free_idx = '0;
-    for (int b = PortBursts - 1; b >= 0; b--) begin
+    for (int b = Bursts - 1; b >= 0; b--) begin
       if (!b_valid_q[b] && (in_urgent || !b_queued_q[b])) begin
         burst_free_any = 1'b1;
         burst_free_idx = BurstIdxW'(b);
@@ -245,8 +246,7 @@ module opd_axi_rd_split
   end
 
   always_comb begin
-    burst_ok = burst_free_any &&
-               (in_urgent || (bursts_q < BurstCntW'(PortBursts - UrgentBurstRsv)));
+    burst_ok = burst_free_any && (in_urgent || (bursts_q < BurstCntW'(Bursts - UrgentBurstRsv)));
     if (hit) begin
       id_ok = in_urgent || (normal_cnt_q[hit_idx] != '0) ||
               (normal_ids < (PortIdW + 1)'(PortIds - UrgentIdRsv));
@@ -290,7 +290,7 @@ module opd_axi_rd_split
   // verilator lint_off PINCONNECTEMPTY
   opd_fifo #(
       .Width(BurstIdxW),
-      .Depth(PortBursts)
+      .Depth(Bursts)
   ) u_normal_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -613,7 +613,7 @@ module opd_axi_rd_split
       now_q    <= now_q + 1'b1;
       bursts_q <= bursts_q + BurstCntW'(take) - BurstCntW'(r_done_i);
 
-      for (int b = 0; b < PortBursts; b++) begin
+      for (int b = 0; b < Bursts; b++) begin
         if (b_valid_q[b] && (now_q == '1) && (b_epoch_q[b] != 2'd3)) begin
           b_epoch_q[b] <= b_epoch_q[b] + 1'b1;
         end

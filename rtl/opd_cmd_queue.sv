@@ -4,7 +4,10 @@
 
 module opd_cmd_queue
   import opd_pkg::*;
-(
+#(
+    parameter int unsigned RdqEntries = RdqDepth,
+    parameter int unsigned WrqEntries = WrqDepth
+) (
     input logic     clk_i,
     // The assertions use the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -145,7 +148,9 @@ module opd_cmd_queue
   assign rprobe_valid = rq_pend_valid && (rq_pend_cls != ClsScrub);
   assign cam_fwd      = rprobe_valid && fwd_found;
 
-  opd_rd_queue u_rd_queue (
+  opd_rd_queue #(
+      .Depth(RdqEntries)
+  ) u_rd_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .age_thr_i       (age_thr_q),
@@ -189,7 +194,9 @@ module opd_cmd_queue
       .urgent_any_o    (rd_urgent_any)
   );
 
-  opd_wr_queue u_wr_queue (
+  opd_wr_queue #(
+      .Depth(WrqEntries)
+  ) u_wr_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .age_thr_i      (age_thr_q),
@@ -276,10 +283,10 @@ module opd_cmd_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) cam_fwd |-> (rq_pend_cls != ClsScrub));
 
   a_rq_free_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_free_o <= (QIdxW + 1)'(RdqDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_free_o <= (QIdxW + 1)'(RdqEntries));
 
   a_wq_free_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_free_o <= (QIdxW + 1)'(WrqDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_free_o <= (QIdxW + 1)'(WrqEntries));
 `endif
 
 endmodule

@@ -4,7 +4,10 @@
 
 module opd_port_arb
   import opd_pkg::*;
-(
+#(
+    parameter int unsigned RdqEntries = RdqDepth,
+    parameter int unsigned WrqEntries = WrqDepth
+) (
     input logic     clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a synchronous use
     // verilator lint_off SYNCASYNCNET
@@ -314,7 +317,7 @@ module opd_port_arb
 
   a_free_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rq_free_i <= (QIdxW + 1)'(RdqDepth) && wq_free_i <= (QIdxW + 1)'(WrqDepth));
+    rq_free_i <= (QIdxW + 1)'(RdqEntries) && wq_free_i <= (QIdxW + 1)'(WrqEntries));
 
   // A waiting urgent line is never passed over for a normal one
   a_urgent_first :

@@ -5,7 +5,9 @@
 module opd_rob
   import opd_pkg::*;
 #(
-    parameter int unsigned PortIdx = 0
+    parameter int unsigned PortIdx    = 0,
+    parameter int unsigned RobEntries = RobDepth,
+    parameter int unsigned Bursts     = PortBursts
 ) (
     input logic clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a synchronous use
@@ -24,13 +26,13 @@ module opd_rob
     input logic                        alloc_decerr_i,
 
     // Table view
-    input logic [   PortIds-1:0]                id_valid_i,
-    input logic [   PortIds-1:0]                id_urgent_i,
-    input logic [   PortIds-1:0][BurstIdxW-1:0] r_head_i,
-    input logic [PortBursts-1:0]                split_done_i,
-    input logic [PortBursts-1:0]                has_next_i,
-    input logic [PortBursts-1:0][BurstIdxW-1:0] next_i,
-    input logic                                 interleave_i,
+    input logic [PortIds-1:0]                id_valid_i,
+    input logic [PortIds-1:0]                id_urgent_i,
+    input logic [PortIds-1:0][BurstIdxW-1:0] r_head_i,
+    input logic [ Bursts-1:0]                split_done_i,
+    input logic [ Bursts-1:0]                has_next_i,
+    input logic [ Bursts-1:0][BurstIdxW-1:0] next_i,
+    input logic                              interleave_i,
 
     // Slot allocation
     input  logic                 grant_i,
@@ -63,6 +65,7 @@ module opd_rob
   localparam int unsigned PageW = 12;
   localparam int unsigned HalfW = LineW / 2;
   localparam int unsigned CountW = RobIdxW + 1;
+  localparam int unsigned SlotAddrW = $clog2(RobEntries);
   localparam int unsigned WordsPerHalf = BurstLen / 2;
   localparam int unsigned WrapMaskW = 9;
 
@@ -90,15 +93,15 @@ module opd_rob
   // Burst records
   // ===========================================================================
 
-  burst_t                               burst_in;
-  burst_t [PortBursts-1:0]              rec_q;
-  logic   [PortBursts-1:0][PortIdW-1:0] tid_q;
-  logic   [PortBursts-1:0]              older_q      [PortBursts];
-  logic   [PortBursts-1:0][ CountW-1:0] held_q;
-  logic   [PortBursts-1:0][ CountW-1:0] filled_cnt_q;
-  logic   [PortBursts-1:0][RobIdxW-1:0] first_slot_q;
-  logic   [PortBursts-1:0][RobIdxW-1:0] last_slot_q;
-  logic   [PortBursts-1:0]              complete;
+  burst_t                           burst_in;
+  burst_t [Bursts-1:0]              rec_q;
+  logic   [Bursts-1:0][PortIdW-1:0] tid_q;
+  logic   [Bursts-1:0]              older_q      [Bursts];
+  logic   [Bursts-1:0][ CountW-1:0] held_q;
+  logic   [Bursts-1:0][ CountW-1:0] filled_cnt_q;
+  logic   [Bursts-1:0][RobIdxW-1:0] first_slot_q;
+  logic   [Bursts-1:0][RobIdxW-1:0] last_slot_q;
+  logic   [Bursts-1:0]              complete;
 
   assign burst_in.id = alloc_ar_i.id;
   assign burst_in.addr = alloc_ar_i.addr[PageW-1:0];
@@ -114,15 +117,15 @@ module opd_rob
 
   // older_q[b][c] is set when burst c entered before burst b. A new burst is
   // younger than every other entry, and bits of free entries are never used.
-  logic [PortBursts-1:0] alloc_vec;
+  logic [Bursts-1:0] alloc_vec;
 
-  assign alloc_vec = alloc_valid_i ? (PortBursts'(1) << alloc_burst_i) : '0;
+  assign alloc_vec = alloc_valid_i ? (Bursts'(1) << alloc_burst_i) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       older_q <= '{default: '0};
     end else begin
-      for (int b = 0; b < PortBursts; b++) begin
+      for (int b = 0; b < Bursts; b++) begin
         if (alloc_vec[b]) begin
           older_q[b] <= ~alloc_vec;
         end else begin
@@ -133,7 +136,7 @@ module opd_rob
   end
 
   // A long burst may start with part of its lines
-  for (genvar b = 0; b < PortBursts; b++) begin : g_complete
+  for (genvar b = 0; b < Bursts; b++) begin : g_complete
     assign complete[b] = (filled_cnt_q[b] == held_q[b]) &&
                          (split_done_i[b] || (held_q[b] >= CountW'(LongStart)));
   end
@@ -142,22 +145,22 @@ module opd_rob
   // Slot state
   // ===========================================================================
 
-  logic [ RobDepth-1:0]                free_q;
-  logic [   CountW-1:0]                free_cnt_q;
-  logic [ RobDepth-1:0][BurstIdxW-1:0] slot_burst_q;
-  logic [ RobDepth-1:0][  RobIdxW-1:0] next_slot_q;
-  logic [ RobDepth-1:0]                link_q;
-  logic [ RobDepth-1:0][  RobIdxW-1:0] slot_first_q;
-  logic [ RobDepth-1:0]                slot_upper_q;
-  logic [ RobDepth-1:0]                filled_q;
-  logic [ RobDepth-1:0][          1:0] poison_q;
-  logic [  RobIdxW-1:0]                alloc_slot;
-  logic                                rret_hit;
-  logic [          1:0]                rret_poison;
-  logic [BurstIdxW-1:0]                rret_burst;
-  logic                                slot_free;
-  logic [  RobIdxW-1:0]                slot_q;
-  logic                                slot_ok_q;
+  logic [RobEntries-1:0]                free_q;
+  logic [    CountW-1:0]                free_cnt_q;
+  logic [RobEntries-1:0][BurstIdxW-1:0] slot_burst_q;
+  logic [RobEntries-1:0][  RobIdxW-1:0] next_slot_q;
+  logic [RobEntries-1:0]                link_q;
+  logic [RobEntries-1:0][  RobIdxW-1:0] slot_first_q;
+  logic [RobEntries-1:0]                slot_upper_q;
+  logic [RobEntries-1:0]                filled_q;
+  logic [RobEntries-1:0][          1:0] poison_q;
+  logic [   RobIdxW-1:0]                alloc_slot;
+  logic                                 rret_hit;
+  logic [           1:0]                rret_poison;
+  logic [ BurstIdxW-1:0]                rret_burst;
+  logic                                 slot_free;
+  logic [   RobIdxW-1:0]                slot_q;
+  logic                                 slot_ok_q;
 
   assign rret_hit = rret_i.valid && (rret_i.tag.dst == DstPort) &&
                     (rret_i.tag.port == PortW'(PortIdx));
@@ -168,7 +171,7 @@ module opd_rob
 
   always_comb begin
     alloc_slot = '0;
-    for (int s = RobDepth - 1; s >= 0; s--) begin
+    for (int s = RobEntries - 1; s >= 0; s--) begin
       if (free_q[s]) begin
         alloc_slot = RobIdxW'(s);
       end
@@ -354,7 +357,7 @@ module opd_rob
       first_slot_q <= '0;
       last_slot_q  <= '0;
     end else begin
-      for (int b = 0; b < PortBursts; b++) begin
+      for (int b = 0; b < Bursts; b++) begin
         logic [CountW-1:0] held;
         logic [CountW-1:0] filled;
 
@@ -396,7 +399,7 @@ module opd_rob
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q       <= '1;
-      free_cnt_q   <= CountW'(RobDepth);
+      free_cnt_q   <= CountW'(RobEntries);
       slot_burst_q <= '0;
       next_slot_q  <= '0;
       link_q       <= '0;
@@ -477,15 +480,15 @@ module opd_rob
   for (genvar h = 0; h < 2; h++) begin : g_half
     opd_ram_1r1w #(
         .Width(HalfW),
-        .Depth(RobDepth)
+        .Depth(RobEntries)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .we_i   (rret_hit),
-        .waddr_i(rret_i.tag.slot),
+        .waddr_i(rret_i.tag.slot[SlotAddrW-1:0]),
         .wdata_i(rret_i.data[h*HalfW+:HalfW]),
         .re_i   (((h == 0) ? read_lower : read_upper) || pre_read),
-        .raddr_i(pre_read ? pre_slot : slot_q),
+        .raddr_i(pre_read ? pre_slot[SlotAddrW-1:0] : slot_q[SlotAddrW-1:0]),
         .rdata_o(ram_rdata[h])
     );
   end
@@ -814,7 +817,7 @@ module opd_rob
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [PortBursts-1:0] open_q;
+  logic [Bursts-1:0] open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

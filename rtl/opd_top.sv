@@ -8,7 +8,13 @@ module opd_top
   parameter type axi_req_t = opd_axi_req_t,
   parameter type axi_rsp_t = opd_axi_rsp_t,
   parameter type apb_req_t = opd_apb_req_t,
-  parameter type apb_rsp_t = opd_apb_rsp_t
+  parameter type apb_rsp_t = opd_apb_rsp_t,
+
+  // Queue and buffer sizes, at most the package maxima
+  parameter int unsigned RdqEntries = RdqDepth,
+  parameter int unsigned WrqEntries = WrqDepth,
+  parameter int unsigned RobEntries = RobDepth,
+  parameter int unsigned ReadBursts = PortBursts
 ) (
   input  logic                                          clk_i,
   input  logic                                          rst_ni,
@@ -270,7 +276,9 @@ module opd_top
     opd_axi_port #(
       .axi_req_t (axi_req_t),
       .axi_rsp_t (axi_rsp_t),
-      .PortIdx   (p)
+      .PortIdx   (p),
+      .RobEntries(RobEntries),
+      .ReadBursts(ReadBursts)
     ) u_port (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -295,7 +303,10 @@ module opd_top
   // Port arbiter and address map
   // ===========================================================================
 
-  opd_port_arb u_port_arb (
+  opd_port_arb #(
+    .RdqEntries(RdqEntries),
+    .WrqEntries(WrqEntries)
+  ) u_port_arb (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .cfg_i           (cfg),
@@ -330,7 +341,10 @@ module opd_top
   opd_sched_cand_t sched_cand;
   opd_sched_ctl_t  sched_ctl;
 
-  opd_cmd_queue u_cmd_queue (
+  opd_cmd_queue #(
+    .RdqEntries(RdqEntries),
+    .WrqEntries(WrqEntries)
+  ) u_cmd_queue (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .cfg_i           (cfg),
@@ -442,7 +456,9 @@ module opd_top
   // Data paths
   // ===========================================================================
 
-  opd_wr_path u_wr_path (
+  opd_wr_path #(
+    .WdbDepth(WrqEntries)
+  ) u_wr_path (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .cfg_i              (cfg),
@@ -482,5 +498,24 @@ module opd_top
     .ecc_evt_o          (ecc_evt),
     .idle_o             (rd_idle)
   );
+
+  // ===========================================================================
+  // Size checks
+  // ===========================================================================
+
+  // Each reserve must leave at least one entry to the normal classes
+  if (RdqEntries > RdqDepth || RdqEntries <= UrgentRsv) begin : g_bad_rdq
+    $fatal(1, "opd_top: RdqEntries %0d outside %0d to %0d", RdqEntries, UrgentRsv + 1, RdqDepth);
+  end
+  if (WrqEntries > WrqDepth || WrqEntries < 2) begin : g_bad_wrq
+    $fatal(1, "opd_top: WrqEntries %0d outside 2 to %0d", WrqEntries, WrqDepth);
+  end
+  if (RobEntries > RobDepth || RobEntries <= RobUrgentRsv) begin : g_bad_rob
+    $fatal(1, "opd_top: RobEntries %0d outside %0d to %0d", RobEntries, RobUrgentRsv + 1, RobDepth);
+  end
+  if (ReadBursts > PortBursts || ReadBursts <= UrgentBurstRsv) begin : g_bad_bursts
+    $fatal(1, "opd_top: ReadBursts %0d outside %0d to %0d", ReadBursts, UrgentBurstRsv + 1,
+           PortBursts);
+  end
 
 endmodule

@@ -5,7 +5,9 @@
 module opd_wr_path
   import opd_pkg::*;
   import opd_ecc_pkg::*;
-(
+#(
+  parameter int unsigned WdbDepth = WrqDepth
+) (
   input logic     clk_i,
   // rst_ni also disables the assertions, which Verilator counts as a synchronous use
   // verilator lint_off SYNCASYNCNET
@@ -48,7 +50,7 @@ module opd_wr_path
   // Parameters and types
   // ===========================================================================
 
-  localparam int unsigned WdbDepth = WrqDepth;
+  localparam int unsigned WdbAddrW = $clog2(WdbDepth);
   localparam int unsigned MaxWrEn = 1 + ((2 ** LatW + 2) >> 2);
   localparam int unsigned MinWrEn = 3;
   localparam int unsigned WrEnW = $clog2(MaxWrEn + 1);
@@ -368,10 +370,10 @@ module opd_wr_path
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .we_i   (wdb_we),
-    .waddr_i(wdb_waddr),
+    .waddr_i(wdb_waddr[WdbAddrW-1:0]),
     .wdata_i(wdb_wdata),
     .re_i   (wdb_re),
-    .raddr_i(wdb_raddr),
+    .raddr_i(wdb_raddr[WdbAddrW-1:0]),
     .rdata_o(wdb_rdata)
   );
 

@@ -4,7 +4,9 @@
 
 module opd_wr_queue
   import opd_pkg::*;
-(
+#(
+    parameter int unsigned Depth = WrqDepth
+) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -77,8 +79,6 @@ module opd_wr_queue
     output logic [MaxRanks-1:0] rank_busy_o,
     output logic                urgent_any_o
 );
-
-  localparam int unsigned Depth = WrqDepth;
 
   // ===========================================================================
   // Entry state
