@@ -12,6 +12,7 @@ jobs="${JOBS:-2}"
 limit="${TEST_TIMEOUT:-3600}"
 cflags="${TB_OPT:--O0}"
 coverage="${COVERAGE:-0}"
+sizes="${TB_SIZES:-full}"
 
 cd "$root"
 mkdir -p "$build/logs"
@@ -59,6 +60,17 @@ if [ "$coverage" = "1" ]; then
   mkdir -p "$build/cov"
 fi
 
+# TB_SIZES=small builds the controller with reduced queues and buffers
+case "$sizes" in
+  full) ;;
+  small) build_args+=(+define+OPD_TB_SIZES_SMALL) ;;
+  *)
+    echo "FAIL build, unknown TB_SIZES $sizes"
+    echo "0 passed, ${#tests[@]} failed"
+    exit 1
+    ;;
+esac
+
 # Object cache for repeated builds of nearly the same design
 # Verilator concatenates its C++ into one unit per build job by default, so a
 # one-line change would recompile a whole unit. Grouping is turned off to keep
@@ -78,7 +90,7 @@ verilator_args=(
   -x-assign unique -x-initial unique
   --threads 1 -j "$jobs" --timescale 1ps/1ps --unroll-count 8
   "${build_args[@]}"
-  -Wno-fatal -Wno-lint -Wno-style
+  -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL
   -Idv/tb -Idv/models
   --top-module tb_top -o tb_top
   "${rtl_args[@]}" "${tb_files[@]}"

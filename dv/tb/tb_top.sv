@@ -66,7 +66,25 @@ module tb_top;
 
   tb_dram_cfg_t                               dram_cfg;
 
-  opd_top u_dut (
+  // Reduced queue and buffer sizes
+`ifdef OPD_TB_SIZES_SMALL
+  localparam int unsigned RdqEntries = 16;
+  localparam int unsigned WrqEntries = 16;
+  localparam int unsigned RobEntries = 16;
+  localparam int unsigned ReadBursts = 16;
+`else
+  localparam int unsigned RdqEntries = RdqDepth;
+  localparam int unsigned WrqEntries = WrqDepth;
+  localparam int unsigned RobEntries = RobDepth;
+  localparam int unsigned ReadBursts = PortBursts;
+`endif
+
+  opd_top #(
+      .RdqEntries(RdqEntries),
+      .WrqEntries(WrqEntries),
+      .RobEntries(RobEntries),
+      .ReadBursts(ReadBursts)
+  ) u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .axi_req_i           (axi_req),
