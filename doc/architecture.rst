@@ -71,6 +71,54 @@ Refresh, ZQ calibration and the power states are handled by ``opd_maint``,
 and ``opd_scrub`` walks the memory for errors (section 5). ``opd_alert_replay``
 recovers from a CA parity alert and replays the lost commands (section 6).
 
+2.1 Size parameters
+-------------------
+
+The depths of the command queues and of the per-port read tables are
+parameters of ``opd_top``. The defaults are the product sizes. Smaller values
+serve the layout of a reduced design and the gate-level check, because the
+full design is too large for either. Index fields in the shared structs keep
+the width of the default size, so a reduced build has the same ports,
+registers and tags. Elaboration stops with ``$fatal`` when a value is above
+its default or leaves no entry outside its urgent reserve.
+
+The parameters are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Smallest
+     - Sets
+   * - ``RdqEntries``
+     - 64
+     - 9
+     - Read queue entries
+   * - ``WrqEntries``
+     - 64
+     - 2
+     - Write queue entries and WDB words
+   * - ``RobEntries``
+     - 32
+     - 5
+     - ROB line slots of each port
+   * - ``ReadBursts``
+     - 32
+     - 5
+     - Read burst records of each port (burst table and ROB)
+
+The smallest values are one above the urgent reserves of eight read queue
+entries, four ROB slots and four read bursts. Only the defaults and the
+reduced set of the testbench (16 for each parameter) are simulated. The
+scheduler, the timing checker and the alert history are sized by the 32 banks
+of two ranks and by the history depth, not by the queues, and keep their full
+size.
+
+At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
+programmed below the queue size to keep write batching, because a full queue
+never reaches the reset value of 48.
+
 3. Pipeline
 ===========
 

@@ -200,6 +200,8 @@ SDC, because the full design is far past 40,000 cells, and checks routing,
 router DRC and setup and hold slack at the WC and BC corners. `make netlist`
 runs the synthesized netlist in one top-level test and from X in Icarus
 after `make synth`, or on the synthesis folder that `SYNTH_DIR` names.
+`TB_SIZES=small dv/run_tests.sh` builds the testbench with the reduced
+queue and table sizes of section 2.1 of the Oropendola-DMC Microarchitecture.
 `make model` runs the Murphi models of ordering and
 replay (it needs the `rumur` package). The documents are in `doc/`, the
 register header is `sw/include/opd_regs.h`.
