@@ -90,8 +90,14 @@ function automatic tb_ctrl_t ctrl_defaults();
   ctrl.page_policy0   = 1;
   ctrl.page_policy1   = 1;
   ctrl.page_timer     = 64;
+`ifdef OPD_TB_SIZES_SMALL
+  // Same fractions of the 16-entry write queue
+  ctrl.wr_hi_wm       = 12;
+  ctrl.wr_lo_wm       = 4;
+`else
   ctrl.wr_hi_wm       = 48;
   ctrl.wr_lo_wm       = 16;
+`endif
   ctrl.drain_min      = 8;
   ctrl.drain_max      = 64;
   ctrl.rank_run       = 16;
