@@ -111,9 +111,9 @@ The parameters are listed in the table below.
 The smallest values are one above the urgent reserves of eight read queue
 entries, four ROB slots and four read bursts. Only the defaults and the
 reduced set of the testbench (16 for each parameter) are simulated. The
-reduced set passes ``smoke`` and ``idle_latency`` but stops with reads
-outstanding in ``rand_1port`` and ``rand_4port`` (seeds 1 and 4), so it is not
-yet fit for random traffic or for the gate-level test. The
+reduced set passes ``smoke``, ``idle_latency``, ``urgent_bound`` and
+``urgent_stream`` but stops with reads outstanding in ``rand_1port``,
+``rand_4port`` and ``rand_ids``, so it is not yet fit for random traffic. The
 scheduler, the timing checker and the alert history are sized by the 32 banks
 of two ranks and by the history depth, not by the queues, and keep their full
 size.
