@@ -274,6 +274,97 @@ synth`` before the change showed this path at -169 ps with 64-entry queues
      - 65,182
      - 64,978
 
+3.5 Insertion timing
+--------------------
+
+The port arbiter drives the insertions (``rq_ins``, ``wq_ins`` and the read
+lends) late in T1, and the queues are designed for an arrival of 700 ps after
+the clock at the slow corner. Everything the queues do with a new entry in T1
+fits behind that arrival, so the insertion has no register stage of its own and
+the idle read keeps the pipeline of section 3.1. The longest insertion path is
+the fresh candidate. The bank of the new read selects its row from ``rows``,
+and the row compare decides whether the read enters the CAS or the miss slot
+of its bank group. The line compare against the queue entries, whose result
+the CAM uses in T2, is registered 360 ps after the insertion arrives at 64
+entries.
+
+The unit was timed by ad hoc runs, which are not a make target. Each run took
+the ``synth`` step of the OpenROAD flow from ``syn/config.mk`` with
+``DESIGN_NAME`` set to ``opd_cmd_queue`` and timed the netlist at the slow
+corner with the clock and uncertainty of ``syn/constraint.sdc``. The 32-entry
+figures have both queue depths at 32 (``RdqEntries`` and ``WrqEntries``). The
+input arrivals assumed for the unit are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inputs
+     - Arrival (ps)
+     - Source
+   * - ``rq_ins``, ``rq_ins_valid``, ``rd_lend``, ``wq_ins``, ``wq_ins_valid``
+     - 700
+     - Port arbiter, combinational
+   * - ``rows``, ``ready``
+     - 60
+     - Registers of ``opd_bank_timing``
+   * - ``ctl.write_mode``
+     - 100
+     - Mode register of ``opd_scheduler``
+   * - ``pick``, ``ctl`` (other fields)
+     - 1,000
+     - Second pick stage, estimated budget
+   * - All other inputs
+     - 500
+     - Registers of other units
+
+The results are given in the table below. The last full-design ``make
+synth`` reported 13,719 failing endpoints in this unit, all in
+``opd_rd_queue`` and in the registered probe compare of ``opd_wr_queue``. Its
+worst path entered the unit from the port arbiter at 2,561 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 32 entries
+     - 64 entries
+   * - Cells of ``opd_cmd_queue``
+     - 240,789
+     - 534,079
+   * - Worst setup slack (ps)
+     - +467
+     - +197
+   * - Failing endpoints
+     - 0
+     - 0
+   * - Worst slack from the insertion inputs (ps)
+     - +969
+     - +964
+   * - Longest insertion path inside the unit (ps)
+     - 742
+     - 752
+   * - Worst slack from ``pick`` and ``ctl`` (ps)
+     - +684
+     - +566
+   * - Worst slack between registers of the unit (ps)
+     - +467
+     - +326
+
+At 64 entries the insertion could arrive as late as 1,660 ps before a path
+of the unit fails. The worst path runs from ``retire_hold`` through the write
+CAS pick. The mode register must stay a register output. With ``ctl.write_mode``
+taken at 1,000 ps like the rest of ``ctl``, 118 endpoints of the 64-entry
+write queue fail by up to 187 ps, because the mode selects the key of the
+write-queue miss pick ahead of the whole pick tree.
+
+The last full-design run also reported two failing endpoints in
+``opd_scrub``, both in its state register. The state register is the only
+load of the arbiter grants (``scrub_ready``, ``scrub_wr_ready``), which reach
+it through two gates. An ad hoc run of ``opd_scrub`` alone with the grants at
+700 ps and its other inputs at 60 ps has a worst slack of +1,660 ps, so these
+endpoints follow the arrival of the grants and need no change in the
+scrubber.
+
 4. Unit interfaces
 ==================
 

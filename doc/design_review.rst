@@ -117,9 +117,11 @@ The findings of the first review are listed in the table below.
    * - R12
      - The insertion cycle is about 33 gate levels
      - High
-     - Map and open-row lookup per port beside the arbiter, CAM in the next
-       cycle
-     - ``make synth``, insertion path, and ``idle_latency``
+     - Address map per port beside the arbiter, CAM in the next cycle. The
+       open-row lookup and the line compare of the new entry stay in the
+       insertion cycle, which fits behind an insertion arriving at 700 ps
+     - ``make synth``, insertion path, the ad hoc unit timing of
+       ``opd_cmd_queue`` (architecture section 3.5), and ``idle_latency``
    * - R13
      - Two sequential streams in different ranks make oldest-first alternate
        ranks and lose a data cycle per switch
