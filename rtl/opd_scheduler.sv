@@ -4,7 +4,11 @@
 
 module opd_scheduler
   import opd_pkg::*;
-(
+#(
+    // A smaller build serves the layout. The ports keep their full size, and
+    // the candidates and banks of a rank outside the build are ignored.
+    parameter int unsigned Ranks = MaxRanks
+) (
     input logic     clk_i,
     // The assertions use the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -46,8 +50,10 @@ module opd_scheduler
     output opd_bundle_t issue_o
 );
 
-  localparam int unsigned NumCas = 3 * NumGroups + 1;
-  localparam int unsigned NumMiss = 2 * NumGroups;
+  localparam int unsigned BuiltGroups = Ranks * NumBg;
+  localparam int unsigned BuiltBanks = Ranks * BanksPerRank;
+  localparam int unsigned NumCas = 3 * BuiltGroups + 1;
+  localparam int unsigned NumMiss = 2 * BuiltGroups;
   localparam int unsigned CasKeyW = 1 + 2 + 1 + AgeKeyW;
   localparam int unsigned MissKeyW = 2 + 1 + AgeKeyW;
   localparam int unsigned StallLimit = 64;
@@ -260,14 +266,14 @@ module opd_scheduler
   logic       [NumCas-1:0]              from_wdb;
 
   always_comb begin
-    for (int r = 0; r < MaxRanks; r++) begin
+    for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        cas_cand[r*NumBg+g]             = cand_i.rd_cas[r][g];
-        cas_op[r*NumBg+g]               = QopRead;
-        cas_cand[NumGroups+r*NumBg+g]   = cand_i.rmw_cas[r][g];
-        cas_op[NumGroups+r*NumBg+g]     = QopRmw;
-        cas_cand[2*NumGroups+r*NumBg+g] = cand_i.wr_cas[r][g];
-        cas_op[2*NumGroups+r*NumBg+g]   = QopWrite;
+        cas_cand[r*NumBg+g]               = cand_i.rd_cas[r][g];
+        cas_op[r*NumBg+g]                 = QopRead;
+        cas_cand[BuiltGroups+r*NumBg+g]   = cand_i.rmw_cas[r][g];
+        cas_op[BuiltGroups+r*NumBg+g]     = QopRmw;
+        cas_cand[2*BuiltGroups+r*NumBg+g] = cand_i.wr_cas[r][g];
+        cas_op[2*BuiltGroups+r*NumBg+g]   = QopWrite;
       end
     end
     cas_cand[NumCas-1] = cand_i.fwd;
@@ -427,12 +433,12 @@ module opd_scheduler
   end
 
   always_comb begin
-    for (int r = 0; r < MaxRanks; r++) begin
+    for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        miss_cand[r*NumBg+g]           = cand_i.rd_miss[r][g];
-        miss_rd[r*NumBg+g]             = 1'b1;
-        miss_cand[NumGroups+r*NumBg+g] = cand_i.wq_miss[r][g];
-        miss_rd[NumGroups+r*NumBg+g]   = cand_i.wq_miss[r][g].rmw;
+        miss_cand[r*NumBg+g]             = cand_i.rd_miss[r][g];
+        miss_rd[r*NumBg+g]               = 1'b1;
+        miss_cand[BuiltGroups+r*NumBg+g] = cand_i.wq_miss[r][g];
+        miss_rd[BuiltGroups+r*NumBg+g]   = cand_i.wq_miss[r][g].rmw;
       end
     end
 
@@ -510,18 +516,18 @@ module opd_scheduler
   // Page timer
   // ===========================================================================
 
-  logic [NumBanks-1:0][IdleW-1:0] idle_q;
-  logic [NumBanks-1:0]            expired_q;
-  logic [NumBanks-1:0]            expired_free;
-  logic [NumBanks-1:0]            timer_lowest;
-  logic [   BankW-1:0]            timer_bank_q;
-  logic                           timer_pending_q;
-  logic                           timer_valid;
+  logic [BuiltBanks-1:0][IdleW-1:0] idle_q;
+  logic [BuiltBanks-1:0]            expired_q;
+  logic [BuiltBanks-1:0]            expired_free;
+  logic [BuiltBanks-1:0]            timer_lowest;
+  logic [     BankW-1:0]            timer_bank_q;
+  logic                             timer_pending_q;
+  logic                             timer_valid;
 
   // The bank to close is chosen a cycle ahead from registered state, so only
   // its readiness and the CAS of this bundle are checked here.
-  assign expired_free = expired_q & ~cand_i.hit_any;
-  assign timer_lowest = expired_free & ~(expired_free - NumBanks'(1));
+  assign expired_free = expired_q & ~cand_i.hit_any[BuiltBanks-1:0];
+  assign timer_lowest = expired_free & ~(expired_free - BuiltBanks'(1));
 
   assign timer_valid = timer_pending_q && ready_i.pre[timer_bank_q] && !stop &&
                        !held[timer_bank_q[BankW-1-:RankW]] && !cas_banks[timer_bank_q];
@@ -698,7 +704,7 @@ module opd_scheduler
       credit_q <= credit_q + CreditW'(merge_pop_i) - CreditW'(ctl_o.op == QopRmw);
 
       // Bank idle time for the page timer
-      for (int b = 0; b < NumBanks; b++) begin
+      for (int b = 0; b < BuiltBanks; b++) begin
         if ((dram_cas && (bank_index(
                 pick_o.cas.daddr
             ) == BankW'(b))) || (pick_o.act.valid && (bank_index(
@@ -724,6 +730,14 @@ module opd_scheduler
 
       issue_o <= pick_o;
     end
+  end
+
+  // ===========================================================================
+  // Size check
+  // ===========================================================================
+
+  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
+    $fatal(1, "opd_scheduler: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
   end
 
   // ===========================================================================
