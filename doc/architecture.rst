@@ -107,6 +107,11 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
+   * - ``Ranks`` of ``opd_scheduler``
+     - 2
+     - 1
+     - Ranks whose candidate groups and page timers are built (unit-level
+       only, used for layout)
 
 The smallest values are one above the urgent reserves of eight read queue
 entries, four ROB slots and four read bursts. Only the defaults and the
@@ -116,7 +121,14 @@ reduced set passes ``smoke``, ``idle_latency``, ``urgent_bound`` and
 ``rand_4port`` and ``rand_ids``, so it is not yet fit for random traffic. The
 scheduler, the timing checker and the alert history are sized by the 32 banks
 of two ranks and by the history depth, not by the queues, and keep their full
-size.
+size in ``opd_top``.
+
+``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
+from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
+out of the three picks and its 16 banks get no idle timer, so the page timer
+never closes them. The ports keep their full width and the rank field of the
+shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
+timing checker has a ``Ranks`` parameter of the same kind.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
