@@ -1988,14 +1988,15 @@ which they are laid out are listed in the table below.
      - 20
    * - ``opd_scheduler``
      - 65,413
-     - full size, no size parameter
+     - full size
      - 20
 
 The port arbiter has 4,251 pins, so its die is sized for the pins and not
 for its cells. The read queue at 16 entries has not been synthesized yet,
 so it is not known whether that size is below 40,000 cells. The depth of the write queue is the package constant
-``WrqDepth``, and the scheduler has no size parameter, so both are stopped
-after synthesis until a parameter is added. The logic of ``opd_cmd_queue``
+``WrqDepth``, so it is stopped after synthesis until a parameter is added.
+The scheduler has a ``Ranks`` parameter (section 2.1) but is still laid out
+at full size, so it is stopped as well. The logic of ``opd_cmd_queue``
 outside its two queues (3,676 cells) is not laid out on its own, because the
 queue module passes no depth to its queues.
 

@@ -166,8 +166,9 @@ the suite.
   A unit past 40,000 cells runs at a reduced size set by a parameter: the
   read queue at 16 entries (240,363 cells at 64, and 16 entries may still be
   past the limit) and the timing checker at one rank (54,838 cells at two).
-  The write queue (287,571 cells) and the scheduler (65,413 cells) have no
-  size parameter, so the flow stops them after synthesis and they fail. The
+  The write queue (287,571 cells) has no size parameter. The scheduler
+  (65,413 cells) has a `Ranks` parameter but is still listed at full size.
+  The flow stops both after synthesis and they fail. The
   3,676 cells of `opd_cmd_queue` outside its two queues are not laid out. In
   the last run `opd_dfi_cmd`, `opd_maint`, `opd_scrub` and `opd_init_seq`
   passed (table in Microarchitecture, section 8.3), `opd_dfi_cmd` still
