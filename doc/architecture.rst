@@ -107,6 +107,11 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
+   * - ``Ranks`` of ``opd_scheduler``
+     - 2
+     - 1
+     - Ranks whose candidate groups and page timers are built (unit-level
+       only, used for layout)
 
 The smallest values are one above the urgent reserves of eight read queue
 entries, four ROB slots and four read bursts. Only the defaults and the
@@ -116,7 +121,14 @@ reduced set passes ``smoke``, ``idle_latency``, ``urgent_bound`` and
 ``rand_4port`` and ``rand_ids``, so it is not yet fit for random traffic. The
 scheduler, the timing checker and the alert history are sized by the 32 banks
 of two ranks and by the history depth, not by the queues, and keep their full
-size.
+size in ``opd_top``.
+
+``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
+from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
+out of the three picks and its 16 banks get no idle timer, so the page timer
+never closes them. The ports keep their full width and the rank field of the
+shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
+timing checker has a ``Ranks`` parameter of the same kind.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
@@ -1976,14 +1988,15 @@ which they are laid out are listed in the table below.
      - 20
    * - ``opd_scheduler``
      - 65,413
-     - full size, no size parameter
+     - full size
      - 20
 
 The port arbiter has 4,251 pins, so its die is sized for the pins and not
 for its cells. The read queue at 16 entries has not been synthesized yet,
 so it is not known whether that size is below 40,000 cells. The depth of the write queue is the package constant
-``WrqDepth``, and the scheduler has no size parameter, so both are stopped
-after synthesis until a parameter is added. The logic of ``opd_cmd_queue``
+``WrqDepth``, so it is stopped after synthesis until a parameter is added.
+The scheduler has a ``Ranks`` parameter (section 2.1) but is still laid out
+at full size, so it is stopped as well. The logic of ``opd_cmd_queue``
 outside its two queues (3,676 cells) is not laid out on its own, because the
 queue module passes no depth to its queues.
 
