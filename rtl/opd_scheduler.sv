@@ -664,6 +664,12 @@ module opd_scheduler
       drain_q         <= '0;
       run_q           <= '0;
       stall_q         <= '0;
+      drain_min_q     <= 1'b0;
+      drain_max_q     <= 1'b0;
+      run_min_q       <= 1'b0;
+      stalled_q       <= 1'b0;
+      wm_high_q       <= 1'b0;
+      wm_low_q        <= 1'b1;
       owed_q          <= 1'b0;
       cur_rank_q      <= '0;
       rank_cnt_q      <= '0;
