@@ -78,7 +78,7 @@ module opd_axi_port
   logic        [ BurstIdxW-1:0]                r_done_burst;
   logic                                        r_busy;
   logic        [ BurstIdxW-1:0]                r_burst;
-  logic                                        r_empty;
+  logic                                        r_starved;
   logic                                        r_lend;
   logic        [     RobIdxW:0]                rob_free;
   logic        [   RobIdxW-1:0]                rob_slot;
@@ -114,7 +114,7 @@ module opd_axi_port
       .r_done_burst_i (r_done_burst),
       .r_busy_i       (r_busy),
       .r_burst_i      (r_burst),
-      .r_empty_i      (r_empty),
+      .r_starved_i    (r_starved),
       .r_lend_i       (r_lend),
       .rob_free_i     (rob_free),
       .rob_slot_i     (rob_slot),
@@ -153,7 +153,7 @@ module opd_axi_port
       .r_done_burst_o   (r_done_burst),
       .r_busy_o         (r_busy),
       .r_burst_o        (r_burst),
-      .r_empty_o        (r_empty),
+      .r_starved_o      (r_starved),
       .r_lend_o         (r_lend),
       .rret_i           (rret_i),
       .rret_next_valid_i(rret_next_valid_i),

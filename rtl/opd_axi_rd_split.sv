@@ -48,7 +48,7 @@ module opd_axi_rd_split
     input logic [BurstIdxW-1:0] r_done_burst_i,
     input logic                 r_busy_i,
     input logic [BurstIdxW-1:0] r_burst_i,
-    input logic                 r_empty_i,
+    input logic                 r_starved_i,
     input logic                 r_lend_i,
 
     // ROB slot allocation
@@ -231,6 +231,12 @@ module opd_axi_rd_split
 
   assign hit = (hit_vec != '0);
 
+  logic [PortIds-1:0] normal_busy;
+
+  for (genvar e = 0; e < PortIds; e++) begin : g_normal_busy
+    assign normal_busy[e] = (normal_cnt_q[e] != '0);
+  end
+
   // A normal burst does not take an entry still named by the normal split
   // FIFO, so each entry has at most one FIFO entry and a stale one names a
   // free entry or an urgent burst
@@ -248,7 +254,7 @@ module opd_axi_rd_split
   always_comb begin
     burst_ok = burst_free_any && (in_urgent || (bursts_q < BurstCntW'(Bursts - UrgentBurstRsv)));
     if (hit) begin
-      id_ok = in_urgent || (normal_cnt_q[hit_idx] != '0) ||
+      id_ok = in_urgent || ((hit_vec & normal_busy) != '0) ||
               (normal_ids < (PortIdW + 1)'(PortIds - UrgentIdRsv));
     end else begin
       id_ok = id_free_any && (in_urgent || (normal_ids < (PortIdW + 1)'(PortIds - UrgentIdRsv)));
@@ -304,19 +310,43 @@ module opd_axi_rd_split
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign ucur_tid = b_tid_q[ucur_q];
-  assign ncur_tid = b_tid_q[fifo_head];
+  assign ucur_tid  = b_tid_q[ucur_q];
+  assign ncur_tid  = b_tid_q[fifo_head];
 
   assign ucur_live = ucur_valid_q && !b_split_done_q[ucur_q];
   assign ucur_skip = ucur_valid_q && b_split_done_q[ucur_q];
 
+  // Burst flags for the FIFO head, formed from registers so that the head
+  // index selects single bits. A split head always names a burst of its own
+  // ID, so marking every split head is the same as looking up the head of
+  // the burst's ID.
+  logic [Bursts-1:0] split_head_vec;
+  logic [Bursts-1:0] queued_live_vec;
+  logic [Bursts-1:0] split_ready_vec;
+  logic [Bursts-1:0] b_id_urgent;
+
+  always_comb begin
+    split_head_vec = '0;
+    for (int e = 0; e < PortIds; e++) begin
+      if (split_any_q[e]) begin
+        split_head_vec[split_head_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Bursts; b++) begin : g_burst_view
+    assign b_id_urgent[b] = id_urgent[b_tid_q[b]];
+  end
+
+  assign queued_live_vec = b_valid_q & ~b_urgent_q;
+  assign split_ready_vec = queued_live_vec & ~b_split_done_q & split_head_vec;
+
   // The FIFO head is split only as the oldest unsplit burst of its ID
   // A FIFO entry goes stale when its burst was split by the urgent cursor and
   // left R before the entry reached the head
-  assign fifo_live = !fifo_empty && b_valid_q[fifo_head] && !b_urgent_q[fifo_head];
+  assign fifo_live = !fifo_empty && queued_live_vec[fifo_head];
 
-  assign ncur_live = fifo_live && !b_split_done_q[fifo_head] && split_any_q[ncur_tid] &&
-                     (split_head_q[ncur_tid] == fifo_head) &&
+  assign ncur_live = !fifo_empty && split_ready_vec[fifo_head] &&
                      !(ucur_valid_q && (ucur_q == fifo_head));
   assign ncur_skip = !fifo_empty && (!fifo_live || b_split_done_q[fifo_head]);
 
@@ -354,9 +384,11 @@ module opd_axi_rd_split
   logic           [LineAddrW-1:0] next_line;
   logic                           last_line;
   logic           [     AgeW-1:0] age;
+  logic           [     AgeW-1:0] u_age;
+  logic           [     AgeW-1:0] n_age;
   logic                           grant;
 
-  assign starved = r_busy_i && !b_split_done_q[r_burst_i] && r_empty_i;
+  assign starved = r_starved_i;
 
   function automatic logic slot_ok(logic urgent, logic on_r, logic [RobIdxW:0] free, logic starve);
     if (on_r && starve) begin
@@ -368,16 +400,25 @@ module opd_axi_rd_split
     end
   endfunction
 
+  // Age since table entry, all ones once the counter has wrapped past the stamp
+  function automatic logic [AgeW-1:0] age_of(logic [AgeW-1:0] now, logic [AgeW-1:0] stamp,
+                                             logic [1:0] epoch);
+    if ((epoch >= 2'd2) || ((epoch == 2'd1) && (now >= stamp))) begin
+      return '1;
+    end
+    return now - stamp;
+  endfunction
+
   // A burst keeps the urgent class while it is on urgent_cur, also when its ID
   // stops being urgent, so that two normal bursts are never partly split
   assign u_ok = ucur_live && slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
   assign n_ok = ncur_live && slot_ok(
-      id_urgent[ncur_tid], r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
+      b_id_urgent[fifo_head], r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
   );
 
   // A new burst with nothing ahead of it is offered as it enters the tables
-  assign fresh_cls = in_urgent || (hit && id_urgent[hit_idx]);
-  assign fresh_ok = take && !in_decerr_q && !(hit && split_any_q[hit_idx]) &&
+  assign fresh_cls = in_urgent || ((hit_vec & id_urgent) != '0);
+  assign fresh_ok = take && !in_decerr_q && ((hit_vec & split_any_q) == '0) &&
                     (in_urgent ? (!ucur_valid_q && !upick_any) : fifo_empty) &&
                     !ucur_live && !ncur_live && slot_ok(
       fresh_cls, 1'b0, rob_free_i, starved
@@ -387,22 +428,38 @@ module opd_axi_rd_split
   assign from_n = !u_ok && n_ok;
   assign from_fresh = !u_ok && !n_ok && fresh_ok;
 
+  // Source fields are read before the source is chosen, and the fields
+  // toward the arbiter are selected by an AND-OR on the one-hot source,
+  // because the choice settles last.
+  assign u_age = age_of(now_q, b_stamp_q[ucur_q], b_epoch_q[ucur_q]);
+  assign n_age = age_of(now_q, b_stamp_q[fifo_head], b_epoch_q[fifo_head]);
+
   always_comb begin
-    offer_burst  = from_u ? ucur_q : fifo_head;
-    offer_urgent = from_u || id_urgent[b_tid_q[offer_burst]];
-    line         = b_line_q[offer_burst];
-    visit        = b_visit_q[offer_burst];
-    last_visit   = b_last_visit_q[offer_burst];
-    wrap_lines   = b_wrap_lines_q[offer_burst];
-    burst        = b_burst_q[offer_burst];
-    if (from_fresh) begin
-      offer_burst  = new_burst;
-      offer_urgent = fresh_cls;
-      line         = in_split_q.start_line;
-      visit        = '0;
-      last_visit   = in_split_q.last_visit;
-      wrap_lines   = in_split_q.wrap_lines;
-      burst        = in_split_q.burst;
+    line = ({LineAddrW{from_u}} & b_line_q[ucur_q]) |
+           ({LineAddrW{from_n}} & b_line_q[fifo_head]) |
+           ({LineAddrW{from_fresh}} & in_split_q.start_line);
+    age = ({AgeW{from_u}} & u_age) | ({AgeW{from_n}} & n_age);
+    offer_urgent = from_u || (from_n && b_id_urgent[fifo_head]) || (from_fresh && fresh_cls);
+  end
+
+  always_comb begin
+    offer_burst = fifo_head;
+    visit       = b_visit_q[fifo_head];
+    last_visit  = b_last_visit_q[fifo_head];
+    wrap_lines  = b_wrap_lines_q[fifo_head];
+    burst       = b_burst_q[fifo_head];
+    if (from_u) begin
+      offer_burst = ucur_q;
+      visit       = b_visit_q[ucur_q];
+      last_visit  = b_last_visit_q[ucur_q];
+      wrap_lines  = b_wrap_lines_q[ucur_q];
+      burst       = b_burst_q[ucur_q];
+    end else if (from_fresh) begin
+      offer_burst = new_burst;
+      visit       = '0;
+      last_visit  = in_split_q.last_visit;
+      wrap_lines  = in_split_q.wrap_lines;
+      burst       = in_split_q.burst;
     end
   end
 
@@ -420,28 +477,17 @@ module opd_axi_rd_split
     endcase
   end
 
-  // Age since table entry, all ones once the counter has wrapped past the stamp
-  always_comb begin
-    age = now_q - b_stamp_q[offer_burst];
-    if ((b_epoch_q[offer_burst] >= 2'd2) ||
-        ((b_epoch_q[offer_burst] == 2'd1) && (now_q >= b_stamp_q[offer_burst]))) begin
-      age = '1;
-    end
-    if (from_fresh) begin
-      age = '0;
-    end
-  end
-
-  assign rd_line_valid_o  = from_u || from_n || from_fresh;
-  assign rd_line_o.addr   = line;
+  assign rd_line_valid_o = from_u || from_n || from_fresh;
+  assign rd_line_o.addr = line;
   assign rd_line_o.urgent = offer_urgent;
-  assign rd_line_o.slot   = rob_slot_i;
-  assign rd_line_o.tid    = from_fresh ? new_tid : b_tid_q[offer_burst];
-  assign rd_line_o.age    = age;
+  assign rd_line_o.slot = rob_slot_i;
+  assign rd_line_o.tid    = ({PortIdW{from_u}} & ucur_tid) | ({PortIdW{from_n}} & ncur_tid) |
+                            ({PortIdW{from_fresh}} & new_tid);
+  assign rd_line_o.age = age;
 
-  assign grant            = rd_line_valid_o && rd_line_ready_i;
-  assign grant_o          = grant;
-  assign grant_burst_o    = offer_burst;
+  assign grant = rd_line_valid_o && rd_line_ready_i;
+  assign grant_o = grant;
+  assign grant_burst_o = offer_burst;
 
   // ===========================================================================
   // Split events

@@ -148,6 +148,26 @@ module opd_port_arb
   assign rd_line_ready_o = rd_gnt;
   assign rq_ins_valid_o  = rd_any || scrub_gnt;
 
+  // The read insertion is an AND-OR over the one-hot grant, because the
+  // grant settles last and the queue compares the address in the same cycle
+  opd_daddr_t               rd_gnt_daddr;
+  logic       [RobIdxW-1:0] rd_gnt_slot;
+  logic       [PortIdW-1:0] rd_gnt_tid;
+  logic       [   AgeW-1:0] rd_gnt_age;
+
+  always_comb begin
+    rd_gnt_daddr = '0;
+    rd_gnt_slot  = '0;
+    rd_gnt_tid   = '0;
+    rd_gnt_age   = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rd_gnt_daddr |= rd_daddr[p] & {$bits(opd_daddr_t) {rd_gnt[p]}};
+      rd_gnt_slot |= rd_line_i[p].slot & {RobIdxW{rd_gnt[p]}};
+      rd_gnt_tid |= rd_line_i[p].tid & {PortIdW{rd_gnt[p]}};
+      rd_gnt_age |= rd_line_i[p].age & {AgeW{rd_gnt[p]}};
+    end
+  end
+
   always_comb begin
     rq_ins_o.daddr = scrub_daddr;
     rq_ins_o.cls   = ClsScrub;
@@ -156,12 +176,12 @@ module opd_port_arb
     rq_ins_o.tid   = '0;
     rq_ins_o.age   = '0;
     if (rd_any) begin
-      rq_ins_o.daddr = rd_daddr[rd_gnt_idx];
-      rq_ins_o.cls   = rd_urgent[rd_gnt_idx] ? ClsUrgent : ClsNormal;
+      rq_ins_o.daddr = rd_gnt_daddr;
+      rq_ins_o.cls   = ((rd_gnt & rd_urgent) != '0) ? ClsUrgent : ClsNormal;
       rq_ins_o.port  = rd_gnt_idx;
-      rq_ins_o.slot  = rd_line_i[rd_gnt_idx].slot;
-      rq_ins_o.tid   = rd_line_i[rd_gnt_idx].tid;
-      rq_ins_o.age   = rd_line_i[rd_gnt_idx].age;
+      rq_ins_o.slot  = rd_gnt_slot;
+      rq_ins_o.tid   = rd_gnt_tid;
+      rq_ins_o.age   = rd_gnt_age;
     end
   end
 

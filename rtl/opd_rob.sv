@@ -45,7 +45,7 @@ module opd_rob
     output logic [BurstIdxW-1:0] r_done_burst_o,
     output logic                 r_busy_o,
     output logic [BurstIdxW-1:0] r_burst_o,
-    output logic                 r_empty_o,
+    output logic                 r_starved_o,
     output logic                 r_lend_o,
 
     // Returned lines
@@ -98,6 +98,7 @@ module opd_rob
   logic   [Bursts-1:0][PortIdW-1:0] tid_q;
   logic   [Bursts-1:0]              older_q      [Bursts];
   logic   [Bursts-1:0][ CountW-1:0] held_q;
+  logic   [Bursts-1:0]              empty_q;
   logic   [Bursts-1:0][ CountW-1:0] filled_cnt_q;
   logic   [Bursts-1:0][RobIdxW-1:0] first_slot_q;
   logic   [Bursts-1:0][RobIdxW-1:0] last_slot_q;
@@ -187,6 +188,7 @@ module opd_rob
 
   logic                   cur_valid_q;
   logic   [BurstIdxW-1:0] cur_q;
+  logic   [   Bursts-1:0] cur_hot_q;
   logic   [  PortIdW-1:0] cur_tid_q;
   burst_t                 cur_rec_q;
   logic                   burst_done;
@@ -338,7 +340,10 @@ module opd_rob
   assign r_done_burst_o = cur_q;
   assign r_busy_o = cur_valid_q;
   assign r_burst_o = cur_q;
-  assign r_empty_o = (held_q[cur_q] == '0);
+
+  // The burst on R holds no slot and still has lines to split. Built from
+  // registers only, because the split offer and the port arbiter wait on it.
+  assign r_starved_o = cur_valid_q && ((cur_hot_q & empty_q & ~split_done_i) != '0);
 
   // An urgent ID waits for a burst on R that still waits for its own lines
   assign r_lend_o = !interleave_i && cur_valid_q && pick_valid_q && pick_urgent_q && !id_urgent_i[cur_tid_q] &&
@@ -353,6 +358,7 @@ module opd_rob
       rec_q        <= '0;
       tid_q        <= '0;
       held_q       <= '0;
+      empty_q      <= '1;
       filled_cnt_q <= '0;
       first_slot_q <= '0;
       last_slot_q  <= '0;
@@ -378,6 +384,7 @@ module opd_rob
           filled = filled - 1'b1;
         end
         held_q[b]       <= held;
+        empty_q[b]      <= (held == '0);
         filled_cnt_q[b] <= filled;
       end
 
@@ -605,6 +612,7 @@ module opd_rob
     if (!rst_ni) begin
       cur_valid_q    <= 1'b0;
       cur_q          <= '0;
+      cur_hot_q      <= Bursts'(1);
       cur_tid_q      <= '0;
       cur_rec_q      <= '0;
       slot_q         <= '0;
@@ -650,6 +658,7 @@ module opd_rob
       if (load) begin
         cur_valid_q <= 1'b1;
         cur_q       <= load_burst;
+        cur_hot_q   <= Bursts'(1) << load_burst;
         cur_tid_q   <= load_tid;
         cur_rec_q   <= rec_q[load_burst];
         slot_q      <= first_slot_q[load_burst];
@@ -657,6 +666,7 @@ module opd_rob
       end else if (resume) begin
         park_valid_q <= 1'b0;
         cur_q <= park_q;
+        cur_hot_q <= Bursts'(1) << park_q;
         cur_tid_q <= park_tid_q;
         cur_rec_q <= park_rec_q;
         slot_q       <= (!park_slot_ok_q && grant_i && (grant_burst_i == park_q)) ?
@@ -919,6 +929,15 @@ module opd_rob
     r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_o
   ));
+
+  // Registered views of the burst on R
+  a_cur_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_hot_q == (Bursts'(1) << cur_q));
+
+  for (genvar b = 0; b < Bursts; b++) begin : g_empty_chk
+    a_empty_flag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) empty_q[b] == (held_q[b] == '0));
+  end
 
   a_skid_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> out_valid_q);
