@@ -283,6 +283,7 @@ module opd_axi_rd_split
   logic                 fifo_live;
   logic                 ucur_valid_q;
   logic [BurstIdxW-1:0] ucur_q;
+  logic [   Bursts-1:0] ucur_hot_q;
   logic                 upick_any;
   logic [  PortIdW-1:0] upick_idx;
   logic [  PortIdW-1:0] ucur_tid;
@@ -292,6 +293,19 @@ module opd_axi_rd_split
   logic                 ucur_skip;
   logic                 ncur_skip;
 
+  // The head of the normal FIFO sits in a register of its own, with a
+  // one-hot copy, so that the offer reads the head burst without the FIFO
+  // read mux and the index decode in front of it
+  logic                 head_valid_q;
+  logic [BurstIdxW-1:0] head_q;
+  logic [   Bursts-1:0] head_hot_q;
+  logic                 head_load;
+  logic                 store_push;
+  logic                 store_pop;
+  logic                 store_full;
+  logic                 store_empty;
+  logic [BurstIdxW-1:0] store_head;
+
   // Unused FIFO status outputs are left open
   // verilator lint_off PINCONNECTEMPTY
   opd_fifo #(
@@ -300,21 +314,79 @@ module opd_axi_rd_split
   ) u_normal_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (fifo_push),
+      .push_i (store_push),
       .data_i (new_burst),
-      .full_o (fifo_full),
-      .pop_i  (fifo_pop),
-      .data_o (fifo_head),
-      .empty_o(fifo_empty),
+      .full_o (store_full),
+      .pop_i  (store_pop),
+      .data_o (store_head),
+      .empty_o(store_empty),
       .count_o()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign ucur_tid  = b_tid_q[ucur_q];
-  assign ncur_tid  = b_tid_q[fifo_head];
+  assign head_load  = fifo_push && (!head_valid_q || (fifo_pop && store_empty));
+  assign store_push = fifo_push && !head_load;
+  assign store_pop  = fifo_pop && !store_empty;
 
-  assign ucur_live = ucur_valid_q && !b_split_done_q[ucur_q];
-  assign ucur_skip = ucur_valid_q && b_split_done_q[ucur_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+      head_hot_q   <= Bursts'(1);
+    end else begin
+      if (store_pop) begin
+        head_q     <= store_head;
+        head_hot_q <= Bursts'(1) << store_head;
+      end else if (head_load) begin
+        head_valid_q <= 1'b1;
+        head_q       <= new_burst;
+        head_hot_q   <= Bursts'(1) << new_burst;
+      end else if (fifo_pop) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fifo_head  = head_q;
+  assign fifo_empty = !head_valid_q;
+  assign fifo_full  = head_valid_q && store_full;
+
+  // Cursor fields by one-hot select
+  logic [  PortIdW-1:0] ucur_tid_sel;
+  logic [  PortIdW-1:0] ncur_tid_sel;
+  logic [LineAddrW-1:0] u_line;
+  logic [LineAddrW-1:0] n_line;
+  logic [     AgeW-1:0] u_stamp;
+  logic [     AgeW-1:0] n_stamp;
+  logic [          1:0] u_epoch;
+  logic [          1:0] n_epoch;
+
+  always_comb begin
+    ucur_tid_sel = '0;
+    ncur_tid_sel = '0;
+    u_line       = '0;
+    n_line       = '0;
+    u_stamp      = '0;
+    n_stamp      = '0;
+    u_epoch      = '0;
+    n_epoch      = '0;
+    for (int b = 0; b < Bursts; b++) begin
+      ucur_tid_sel |= b_tid_q[b] & {PortIdW{ucur_hot_q[b]}};
+      ncur_tid_sel |= b_tid_q[b] & {PortIdW{head_hot_q[b]}};
+      u_line |= b_line_q[b] & {LineAddrW{ucur_hot_q[b]}};
+      n_line |= b_line_q[b] & {LineAddrW{head_hot_q[b]}};
+      u_stamp |= b_stamp_q[b] & {AgeW{ucur_hot_q[b]}};
+      n_stamp |= b_stamp_q[b] & {AgeW{head_hot_q[b]}};
+      u_epoch |= b_epoch_q[b] & {2{ucur_hot_q[b]}};
+      n_epoch |= b_epoch_q[b] & {2{head_hot_q[b]}};
+    end
+  end
+
+  assign ucur_tid  = ucur_tid_sel;
+  assign ncur_tid  = ncur_tid_sel;
+
+  assign ucur_live = ucur_valid_q && ((b_split_done_q & ucur_hot_q) == '0);
+  assign ucur_skip = ucur_valid_q && ((b_split_done_q & ucur_hot_q) != '0);
 
   // Burst flags for the FIFO head, formed from registers so that the head
   // index selects single bits. A split head always names a burst of its own
@@ -344,11 +416,11 @@ module opd_axi_rd_split
   // The FIFO head is split only as the oldest unsplit burst of its ID
   // A FIFO entry goes stale when its burst was split by the urgent cursor and
   // left R before the entry reached the head
-  assign fifo_live = !fifo_empty && queued_live_vec[fifo_head];
+  assign fifo_live = !fifo_empty && ((queued_live_vec & head_hot_q) != '0);
 
-  assign ncur_live = !fifo_empty && split_ready_vec[fifo_head] &&
-                     !(ucur_valid_q && (ucur_q == fifo_head));
-  assign ncur_skip = !fifo_empty && (!fifo_live || b_split_done_q[fifo_head]);
+  assign ncur_live = !fifo_empty && ((split_ready_vec & head_hot_q) != '0) &&
+                     !(ucur_valid_q && ((ucur_hot_q & head_hot_q) != '0));
+  assign ncur_skip = !fifo_empty && (!fifo_live || ((b_split_done_q & head_hot_q) != '0));
 
   // Urgent ID to split, lowest entry first
   always_comb begin
@@ -413,7 +485,7 @@ module opd_axi_rd_split
   // stops being urgent, so that two normal bursts are never partly split
   assign u_ok = ucur_live && slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
   assign n_ok = ncur_live && slot_ok(
-      b_id_urgent[fifo_head], r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
+      (b_id_urgent & head_hot_q) != '0, r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
   );
 
   // A new burst with nothing ahead of it is offered as it enters the tables
@@ -431,15 +503,16 @@ module opd_axi_rd_split
   // Source fields are read before the source is chosen, and the fields
   // toward the arbiter are selected by an AND-OR on the one-hot source,
   // because the choice settles last.
-  assign u_age = age_of(now_q, b_stamp_q[ucur_q], b_epoch_q[ucur_q]);
-  assign n_age = age_of(now_q, b_stamp_q[fifo_head], b_epoch_q[fifo_head]);
+  assign u_age = age_of(now_q, u_stamp, u_epoch);
+  assign n_age = age_of(now_q, n_stamp, n_epoch);
 
   always_comb begin
-    line = ({LineAddrW{from_u}} & b_line_q[ucur_q]) |
-           ({LineAddrW{from_n}} & b_line_q[fifo_head]) |
+    line = ({LineAddrW{from_u}} & u_line) |
+           ({LineAddrW{from_n}} & n_line) |
            ({LineAddrW{from_fresh}} & in_split_q.start_line);
     age = ({AgeW{from_u}} & u_age) | ({AgeW{from_n}} & n_age);
-    offer_urgent = from_u || (from_n && b_id_urgent[fifo_head]) || (from_fresh && fresh_cls);
+    offer_urgent = from_u || (from_n && ((b_id_urgent & head_hot_q) != '0)) ||
+                   (from_fresh && fresh_cls);
   end
 
   always_comb begin
@@ -521,18 +594,22 @@ module opd_axi_rd_split
     if (!rst_ni) begin
       ucur_valid_q <= 1'b0;
       ucur_q       <= '0;
+      ucur_hot_q   <= Bursts'(1);
     end else begin
       if (ucur_valid_q) begin
         if (u_finish) begin
           ucur_valid_q <= u_follow;
           ucur_q       <= b_next_q[ucur_q];
+          ucur_hot_q   <= Bursts'(1) << b_next_q[ucur_q];
         end
       end else if (upick_any) begin
         ucur_valid_q <= 1'b1;
         ucur_q       <= split_head_q[upick_idx];
+        ucur_hot_q   <= Bursts'(1) << split_head_q[upick_idx];
       end else if (fresh_grant && in_urgent && !last_line) begin
         ucur_valid_q <= 1'b1;
         ucur_q       <= new_burst;
+        ucur_hot_q   <= Bursts'(1) << new_burst;
       end
     end
   end
@@ -815,6 +892,16 @@ module opd_axi_rd_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant && !from_fresh |->
       split_any_q[b_tid_q[offer_burst]] && (split_head_q[b_tid_q[offer_burst]] == offer_burst));
+
+  // One-hot copies of the cursors
+  a_ucur_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ucur_hot_q == (Bursts'(1) << ucur_q));
+
+  a_head_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_hot_q == (Bursts'(1) << head_q));
+
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_empty |-> head_valid_q);
 
   a_grant_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_line_ready_i |-> rd_line_valid_o);
