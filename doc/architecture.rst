@@ -274,6 +274,104 @@ synth`` before the change showed this path at -169 ps with 64-entry queues
      - 65,182
      - 64,978
 
+3.5 Read line offer
+-------------------
+
+A read line moves from its port into the read queue in one cycle, both in T1
+of a new burst and in every cycle of a split. The port forms its offer, the
+arbiter grants one port and writes ``rq_ins``, and the grant returns to the
+port, which writes the split state, the ROB slot chain and the burst counts
+in the same cycle. The insertion and the grant therefore both wait on the
+offer, and the offer is built from registers with no index decode in front of
+it.
+
+The registers below hold the state that the offer reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Contents
+   * - ``empty_q``
+     - ``opd_rob``
+     - One bit per burst entry, set when the burst holds no slot. It is
+       written together with ``held``
+   * - ``cur_hot_q``
+     - ``opd_rob``
+     - One-hot copy of the burst on R
+   * - ``ucur_hot_q``
+     - ``opd_axi_rd_split``
+     - One-hot copy of ``urgent_cur``
+   * - ``head_q``, ``head_hot_q``
+     - ``opd_axi_rd_split``
+     - Head of the normal split FIFO, encoded and one-hot
+
+The starved flag of section 7.3 (``r_starved``) is an AND-OR of
+``cur_hot_q``, ``empty_q`` and ``split_done``, and replaces the held count of
+the burst on R that the split used to read through its burst index. The head
+of the normal FIFO is held in front of the 32-entry FIFO. It is loaded from
+the FIFO when it pops, or directly from a new normal burst when the FIFO
+behind it is empty, so it always shows the entry that the FIFO would show.
+
+The split reads the line, ID entry, stamp and epoch of both cursors by one-hot
+AND-OR before it chooses the source, and then selects the fields toward the
+arbiter by an AND-OR on the one-hot source (urgent cursor, normal cursor or
+new burst). The arbiter forms ``rq_ins`` by an AND-OR over its one-hot grant.
+None of this changes what is offered or granted in any cycle.
+
+The figures below come from ad hoc runs, not from a make target. The read
+side of one port (``opd_axi_rd_split`` and ``opd_rob`` in a wrapper,
+connected as in ``opd_axi_port``, which is not kept in the repository) and
+``opd_port_arb`` were each synthesized by the synth step of the OpenROAD flow
+with ``syn/config.mk`` and timed at the slow corner as ``syn/sta.tcl`` does.
+The offer arrivals from registers in the port run were then applied as input
+delays of the arbiter, and the ready arrival of the arbiter as the input delay
+of ``rd_line_ready_i`` in the port run, so that the loop from the port through
+the arbiter and back is timed as in the controller. Other inputs keep the
+500 ps of ``syn/constraint.sdc``. Before the change this method gave 737
+failing endpoints in the split and 961 in the ROB, against 742 and 1,106 per
+port in the last ``make synth`` of the full design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - ``rd_line_valid`` from registers (ps)
+     - 1,098
+     - 778
+   * - ``rd_line.urgent`` (ps)
+     - 1,800
+     - 804
+   * - ``rd_line.addr`` (ps)
+     - 1,841
+     - 970
+   * - ``rd_line.age`` (ps)
+     - 1,857
+     - 933
+   * - ``rq_ins`` leaving the arbiter (ps)
+     - 2,430
+     - 1,412
+   * - ``rd_line_ready`` leaving the arbiter (ps)
+     - 2,175
+     - 1,192
+   * - Worst setup slack of the port read side, ready applied (ps)
+     - -431
+     - +443
+   * - Failing endpoints in ``opd_axi_rd_split`` and ``opd_rob``
+     - 737 and 961
+     - 0 and 0
+   * - Cells of the port read side
+     - 79,807
+     - 83,140
+
+``rq_ins`` still leaves the arbiter about 1.4 ns after the clock edge, so
+the insertion compare of section 3.4 has about 1 ns. An earlier insertion
+needs the offer in a register, which adds a cycle from the AR handshake to
+the read command unless the first line of a new burst bypasses that register.
+
 4. Unit interfaces
 ==================
 
@@ -1440,7 +1538,7 @@ therefore change while it is not granted, and the stability assertion on
 ``rd_line`` is removed. The line carries the class of its ID, its ROB slot,
 its ID entry and its age. The slot rules are given below, where a burst on R
 is starved when it has lines still to split and holds no slot that R has not
-sent.
+sent. The ROB forms this flag from registers (section 3.5).
 
 .. list-table::
    :header-rows: 1

@@ -118,7 +118,8 @@ The findings of the first review are listed in the table below.
      - The insertion cycle is about 33 gate levels
      - High
      - Map and open-row lookup per port beside the arbiter, CAM in the next
-       cycle
+       cycle. The port offer is built from registers with one-hot selects
+       (architecture section 3.5)
      - ``make synth``, insertion path, and ``idle_latency``
    * - R13
      - Two sequential streams in different ranks make oldest-first alternate
