@@ -363,6 +363,9 @@ port in the last ``make synth`` of the full design.
    * - Failing endpoints in ``opd_axi_rd_split`` and ``opd_rob``
      - 737 and 961
      - 0 and 0
+   * - Worst setup slack at the registers of ``opd_port_arb`` (ps)
+     - -61
+     - +906
    * - Cells of the port read side
      - 79,807
      - 83,140
