@@ -118,10 +118,13 @@ The findings of the first review are listed in the table below.
      - The insertion cycle is about 33 gate levels
      - High
      - Address map per port beside the arbiter, CAM in the next cycle. The
-       open-row lookup and the line compare of the new entry stay in the
-       insertion cycle, which fits behind an insertion arriving at 700 ps
+       port offer is built from registers with one-hot selects
+       (architecture section 3.6). The open-row lookup and the line compare
+       of the new entry stay in the insertion cycle, which fits behind an
+       insertion arriving at 700 ps
      - ``make synth``, insertion path, the ad hoc unit timing of
-       ``opd_cmd_queue`` (architecture section 3.5), and ``idle_latency``
+       ``opd_cmd_queue`` and of the port read side (architecture sections
+       3.5 and 3.6), and ``idle_latency``
    * - R13
      - Two sequential streams in different ranks make oldest-first alternate
        ranks and lose a data cycle per switch

@@ -48,7 +48,7 @@ module opd_axi_rd_split
     input logic [BurstIdxW-1:0] r_done_burst_i,
     input logic                 r_busy_i,
     input logic [BurstIdxW-1:0] r_burst_i,
-    input logic                 r_empty_i,
+    input logic                 r_starved_i,
     input logic                 r_lend_i,
 
     // ROB slot allocation
@@ -231,6 +231,12 @@ module opd_axi_rd_split
 
   assign hit = (hit_vec != '0);
 
+  logic [PortIds-1:0] normal_busy;
+
+  for (genvar e = 0; e < PortIds; e++) begin : g_normal_busy
+    assign normal_busy[e] = (normal_cnt_q[e] != '0);
+  end
+
   // A normal burst does not take an entry still named by the normal split
   // FIFO, so each entry has at most one FIFO entry and a stale one names a
   // free entry or an urgent burst
@@ -248,7 +254,7 @@ module opd_axi_rd_split
   always_comb begin
     burst_ok = burst_free_any && (in_urgent || (bursts_q < BurstCntW'(Bursts - UrgentBurstRsv)));
     if (hit) begin
-      id_ok = in_urgent || (normal_cnt_q[hit_idx] != '0) ||
+      id_ok = in_urgent || ((hit_vec & normal_busy) != '0) ||
               (normal_ids < (PortIdW + 1)'(PortIds - UrgentIdRsv));
     end else begin
       id_ok = id_free_any && (in_urgent || (normal_ids < (PortIdW + 1)'(PortIds - UrgentIdRsv)));
@@ -277,6 +283,7 @@ module opd_axi_rd_split
   logic                 fifo_live;
   logic                 ucur_valid_q;
   logic [BurstIdxW-1:0] ucur_q;
+  logic [   Bursts-1:0] ucur_hot_q;
   logic                 upick_any;
   logic [  PortIdW-1:0] upick_idx;
   logic [  PortIdW-1:0] ucur_tid;
@@ -286,6 +293,19 @@ module opd_axi_rd_split
   logic                 ucur_skip;
   logic                 ncur_skip;
 
+  // The head of the normal FIFO sits in a register of its own, with a
+  // one-hot copy, so that the offer reads the head burst without the FIFO
+  // read mux and the index decode in front of it
+  logic                 head_valid_q;
+  logic [BurstIdxW-1:0] head_q;
+  logic [   Bursts-1:0] head_hot_q;
+  logic                 head_load;
+  logic                 store_push;
+  logic                 store_pop;
+  logic                 store_full;
+  logic                 store_empty;
+  logic [BurstIdxW-1:0] store_head;
+
   // Unused FIFO status outputs are left open
   // verilator lint_off PINCONNECTEMPTY
   opd_fifo #(
@@ -294,31 +314,113 @@ module opd_axi_rd_split
   ) u_normal_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (fifo_push),
+      .push_i (store_push),
       .data_i (new_burst),
-      .full_o (fifo_full),
-      .pop_i  (fifo_pop),
-      .data_o (fifo_head),
-      .empty_o(fifo_empty),
+      .full_o (store_full),
+      .pop_i  (store_pop),
+      .data_o (store_head),
+      .empty_o(store_empty),
       .count_o()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign ucur_tid = b_tid_q[ucur_q];
-  assign ncur_tid = b_tid_q[fifo_head];
+  assign head_load  = fifo_push && (!head_valid_q || (fifo_pop && store_empty));
+  assign store_push = fifo_push && !head_load;
+  assign store_pop  = fifo_pop && !store_empty;
 
-  assign ucur_live = ucur_valid_q && !b_split_done_q[ucur_q];
-  assign ucur_skip = ucur_valid_q && b_split_done_q[ucur_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+      head_hot_q   <= Bursts'(1);
+    end else begin
+      if (store_pop) begin
+        head_q     <= store_head;
+        head_hot_q <= Bursts'(1) << store_head;
+      end else if (head_load) begin
+        head_valid_q <= 1'b1;
+        head_q       <= new_burst;
+        head_hot_q   <= Bursts'(1) << new_burst;
+      end else if (fifo_pop) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fifo_head  = head_q;
+  assign fifo_empty = !head_valid_q;
+  assign fifo_full  = head_valid_q && store_full;
+
+  // Cursor fields by one-hot select
+  logic [  PortIdW-1:0] ucur_tid_sel;
+  logic [  PortIdW-1:0] ncur_tid_sel;
+  logic [LineAddrW-1:0] u_line;
+  logic [LineAddrW-1:0] n_line;
+  logic [     AgeW-1:0] u_stamp;
+  logic [     AgeW-1:0] n_stamp;
+  logic [          1:0] u_epoch;
+  logic [          1:0] n_epoch;
+
+  always_comb begin
+    ucur_tid_sel = '0;
+    ncur_tid_sel = '0;
+    u_line       = '0;
+    n_line       = '0;
+    u_stamp      = '0;
+    n_stamp      = '0;
+    u_epoch      = '0;
+    n_epoch      = '0;
+    for (int b = 0; b < Bursts; b++) begin
+      ucur_tid_sel |= b_tid_q[b] & {PortIdW{ucur_hot_q[b]}};
+      ncur_tid_sel |= b_tid_q[b] & {PortIdW{head_hot_q[b]}};
+      u_line |= b_line_q[b] & {LineAddrW{ucur_hot_q[b]}};
+      n_line |= b_line_q[b] & {LineAddrW{head_hot_q[b]}};
+      u_stamp |= b_stamp_q[b] & {AgeW{ucur_hot_q[b]}};
+      n_stamp |= b_stamp_q[b] & {AgeW{head_hot_q[b]}};
+      u_epoch |= b_epoch_q[b] & {2{ucur_hot_q[b]}};
+      n_epoch |= b_epoch_q[b] & {2{head_hot_q[b]}};
+    end
+  end
+
+  assign ucur_tid  = ucur_tid_sel;
+  assign ncur_tid  = ncur_tid_sel;
+
+  assign ucur_live = ucur_valid_q && ((b_split_done_q & ucur_hot_q) == '0);
+  assign ucur_skip = ucur_valid_q && ((b_split_done_q & ucur_hot_q) != '0);
+
+  // Burst flags for the FIFO head, formed from registers so that the head
+  // index selects single bits. A split head always names a burst of its own
+  // ID, so marking every split head is the same as looking up the head of
+  // the burst's ID.
+  logic [Bursts-1:0] split_head_vec;
+  logic [Bursts-1:0] queued_live_vec;
+  logic [Bursts-1:0] split_ready_vec;
+  logic [Bursts-1:0] b_id_urgent;
+
+  always_comb begin
+    split_head_vec = '0;
+    for (int e = 0; e < PortIds; e++) begin
+      if (split_any_q[e]) begin
+        split_head_vec[split_head_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Bursts; b++) begin : g_burst_view
+    assign b_id_urgent[b] = id_urgent[b_tid_q[b]];
+  end
+
+  assign queued_live_vec = b_valid_q & ~b_urgent_q;
+  assign split_ready_vec = queued_live_vec & ~b_split_done_q & split_head_vec;
 
   // The FIFO head is split only as the oldest unsplit burst of its ID
   // A FIFO entry goes stale when its burst was split by the urgent cursor and
   // left R before the entry reached the head
-  assign fifo_live = !fifo_empty && b_valid_q[fifo_head] && !b_urgent_q[fifo_head];
+  assign fifo_live = !fifo_empty && ((queued_live_vec & head_hot_q) != '0);
 
-  assign ncur_live = fifo_live && !b_split_done_q[fifo_head] && split_any_q[ncur_tid] &&
-                     (split_head_q[ncur_tid] == fifo_head) &&
-                     !(ucur_valid_q && (ucur_q == fifo_head));
-  assign ncur_skip = !fifo_empty && (!fifo_live || b_split_done_q[fifo_head]);
+  assign ncur_live = !fifo_empty && ((split_ready_vec & head_hot_q) != '0) &&
+                     !(ucur_valid_q && ((ucur_hot_q & head_hot_q) != '0));
+  assign ncur_skip = !fifo_empty && (!fifo_live || ((b_split_done_q & head_hot_q) != '0));
 
   // Urgent ID to split, lowest entry first
   always_comb begin
@@ -354,9 +456,11 @@ module opd_axi_rd_split
   logic           [LineAddrW-1:0] next_line;
   logic                           last_line;
   logic           [     AgeW-1:0] age;
+  logic           [     AgeW-1:0] u_age;
+  logic           [     AgeW-1:0] n_age;
   logic                           grant;
 
-  assign starved = r_busy_i && !b_split_done_q[r_burst_i] && r_empty_i;
+  assign starved = r_starved_i;
 
   function automatic logic slot_ok(logic urgent, logic on_r, logic [RobIdxW:0] free, logic starve);
     if (on_r && starve) begin
@@ -368,16 +472,25 @@ module opd_axi_rd_split
     end
   endfunction
 
+  // Age since table entry, all ones once the counter has wrapped past the stamp
+  function automatic logic [AgeW-1:0] age_of(logic [AgeW-1:0] now, logic [AgeW-1:0] stamp,
+                                             logic [1:0] epoch);
+    if ((epoch >= 2'd2) || ((epoch == 2'd1) && (now >= stamp))) begin
+      return '1;
+    end
+    return now - stamp;
+  endfunction
+
   // A burst keeps the urgent class while it is on urgent_cur, also when its ID
   // stops being urgent, so that two normal bursts are never partly split
   assign u_ok = ucur_live && slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
   assign n_ok = ncur_live && slot_ok(
-      id_urgent[ncur_tid], r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
+      (b_id_urgent & head_hot_q) != '0, r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
   );
 
   // A new burst with nothing ahead of it is offered as it enters the tables
-  assign fresh_cls = in_urgent || (hit && id_urgent[hit_idx]);
-  assign fresh_ok = take && !in_decerr_q && !(hit && split_any_q[hit_idx]) &&
+  assign fresh_cls = in_urgent || ((hit_vec & id_urgent) != '0);
+  assign fresh_ok = take && !in_decerr_q && ((hit_vec & split_any_q) == '0) &&
                     (in_urgent ? (!ucur_valid_q && !upick_any) : fifo_empty) &&
                     !ucur_live && !ncur_live && slot_ok(
       fresh_cls, 1'b0, rob_free_i, starved
@@ -387,22 +500,39 @@ module opd_axi_rd_split
   assign from_n = !u_ok && n_ok;
   assign from_fresh = !u_ok && !n_ok && fresh_ok;
 
+  // Source fields are read before the source is chosen, and the fields
+  // toward the arbiter are selected by an AND-OR on the one-hot source,
+  // because the choice settles last.
+  assign u_age = age_of(now_q, u_stamp, u_epoch);
+  assign n_age = age_of(now_q, n_stamp, n_epoch);
+
   always_comb begin
-    offer_burst  = from_u ? ucur_q : fifo_head;
-    offer_urgent = from_u || id_urgent[b_tid_q[offer_burst]];
-    line         = b_line_q[offer_burst];
-    visit        = b_visit_q[offer_burst];
-    last_visit   = b_last_visit_q[offer_burst];
-    wrap_lines   = b_wrap_lines_q[offer_burst];
-    burst        = b_burst_q[offer_burst];
-    if (from_fresh) begin
-      offer_burst  = new_burst;
-      offer_urgent = fresh_cls;
-      line         = in_split_q.start_line;
-      visit        = '0;
-      last_visit   = in_split_q.last_visit;
-      wrap_lines   = in_split_q.wrap_lines;
-      burst        = in_split_q.burst;
+    line = ({LineAddrW{from_u}} & u_line) |
+           ({LineAddrW{from_n}} & n_line) |
+           ({LineAddrW{from_fresh}} & in_split_q.start_line);
+    age = ({AgeW{from_u}} & u_age) | ({AgeW{from_n}} & n_age);
+    offer_urgent = from_u || (from_n && ((b_id_urgent & head_hot_q) != '0)) ||
+                   (from_fresh && fresh_cls);
+  end
+
+  always_comb begin
+    offer_burst = fifo_head;
+    visit       = b_visit_q[fifo_head];
+    last_visit  = b_last_visit_q[fifo_head];
+    wrap_lines  = b_wrap_lines_q[fifo_head];
+    burst       = b_burst_q[fifo_head];
+    if (from_u) begin
+      offer_burst = ucur_q;
+      visit       = b_visit_q[ucur_q];
+      last_visit  = b_last_visit_q[ucur_q];
+      wrap_lines  = b_wrap_lines_q[ucur_q];
+      burst       = b_burst_q[ucur_q];
+    end else if (from_fresh) begin
+      offer_burst = new_burst;
+      visit       = '0;
+      last_visit  = in_split_q.last_visit;
+      wrap_lines  = in_split_q.wrap_lines;
+      burst       = in_split_q.burst;
     end
   end
 
@@ -420,28 +550,17 @@ module opd_axi_rd_split
     endcase
   end
 
-  // Age since table entry, all ones once the counter has wrapped past the stamp
-  always_comb begin
-    age = now_q - b_stamp_q[offer_burst];
-    if ((b_epoch_q[offer_burst] >= 2'd2) ||
-        ((b_epoch_q[offer_burst] == 2'd1) && (now_q >= b_stamp_q[offer_burst]))) begin
-      age = '1;
-    end
-    if (from_fresh) begin
-      age = '0;
-    end
-  end
-
-  assign rd_line_valid_o  = from_u || from_n || from_fresh;
-  assign rd_line_o.addr   = line;
+  assign rd_line_valid_o = from_u || from_n || from_fresh;
+  assign rd_line_o.addr = line;
   assign rd_line_o.urgent = offer_urgent;
-  assign rd_line_o.slot   = rob_slot_i;
-  assign rd_line_o.tid    = from_fresh ? new_tid : b_tid_q[offer_burst];
-  assign rd_line_o.age    = age;
+  assign rd_line_o.slot = rob_slot_i;
+  assign rd_line_o.tid    = ({PortIdW{from_u}} & ucur_tid) | ({PortIdW{from_n}} & ncur_tid) |
+                            ({PortIdW{from_fresh}} & new_tid);
+  assign rd_line_o.age = age;
 
-  assign grant            = rd_line_valid_o && rd_line_ready_i;
-  assign grant_o          = grant;
-  assign grant_burst_o    = offer_burst;
+  assign grant = rd_line_valid_o && rd_line_ready_i;
+  assign grant_o = grant;
+  assign grant_burst_o = offer_burst;
 
   // ===========================================================================
   // Split events
@@ -475,18 +594,22 @@ module opd_axi_rd_split
     if (!rst_ni) begin
       ucur_valid_q <= 1'b0;
       ucur_q       <= '0;
+      ucur_hot_q   <= Bursts'(1);
     end else begin
       if (ucur_valid_q) begin
         if (u_finish) begin
           ucur_valid_q <= u_follow;
           ucur_q       <= b_next_q[ucur_q];
+          ucur_hot_q   <= Bursts'(1) << b_next_q[ucur_q];
         end
       end else if (upick_any) begin
         ucur_valid_q <= 1'b1;
         ucur_q       <= split_head_q[upick_idx];
+        ucur_hot_q   <= Bursts'(1) << split_head_q[upick_idx];
       end else if (fresh_grant && in_urgent && !last_line) begin
         ucur_valid_q <= 1'b1;
         ucur_q       <= new_burst;
+        ucur_hot_q   <= Bursts'(1) << new_burst;
       end
     end
   end
@@ -769,6 +892,16 @@ module opd_axi_rd_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant && !from_fresh |->
       split_any_q[b_tid_q[offer_burst]] && (split_head_q[b_tid_q[offer_burst]] == offer_burst));
+
+  // One-hot copies of the cursors
+  a_ucur_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ucur_hot_q == (Bursts'(1) << ucur_q));
+
+  a_head_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_hot_q == (Bursts'(1) << head_q));
+
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_empty |-> head_valid_q);
 
   a_grant_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_line_ready_i |-> rd_line_valid_o);
