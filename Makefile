@@ -84,11 +84,12 @@ elab:
 synth:
 	syn/run_synth.sh $(BUILD)/synth
 
-# Synthesized netlist: one top-level test, and reset from X in Icarus
-SYNTH_DIR  ?= $(BUILD)/synth
+# Reduced-size netlist in one top-level test and from X
+# A synthesis folder named by SYNTH_DIR is taken instead of a new run
+SYNTH_DIR  ?=
 
 netlist:
-	dv/netlist/run.sh $(SYNTH_DIR) $(BUILD)/netlist
+	SYNTH_DIR=$(SYNTH_DIR) dv/netlist/run.sh $(BUILD)/netlist
 
 # Layout of each unit in syn/pnr_units.txt at both corners
 pnr:

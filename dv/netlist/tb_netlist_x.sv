@@ -80,7 +80,9 @@ module tb_netlist_x;
   // ===========================================================================
 
   logic [255:0] controls;
+  logic         dfi_idle;
   int unsigned  unknown;
+  int unsigned  busy;
 
   always_comb begin
     controls = {dfi_act_n, dfi_cs_n, dfi_cke, dfi_odt, dfi_reset_n, dfi_wrdata_en, dfi_rddata_en,
@@ -92,6 +94,10 @@ module tb_netlist_x;
     end
   end
 
+  // No DFI command, write or read while in reset
+  assign dfi_idle = (dfi_cs_n === '1) && (dfi_cke === '0) && (dfi_reset_n === '0) &&
+                    (dfi_wrdata_en === '0) && (dfi_rddata_en === '0);
+
   // ===========================================================================
   // Reset from X, then idle inputs
   // ===========================================================================
@@ -100,8 +106,16 @@ module tb_netlist_x;
     axi_req = '0;
     apb_req = '0;
     rst_n   = 1'b0;
-    repeat (ResetCycles) @(posedge clk);
-    rst_n = 1'b1;
+    busy    = 0;
+    repeat (ResetCycles) begin
+      @(negedge clk);
+      if (!dfi_idle) begin
+        busy++;
+        if (busy <= 4) $display("xcheck: DFI not idle in reset at %0t", $time);
+      end
+    end
+    @(posedge clk);
+    rst_n   = 1'b1;
     unknown = 0;
     repeat (CheckCycles) begin
       @(negedge clk);
@@ -110,8 +124,9 @@ module tb_netlist_x;
         if (unknown <= 4) $display("xcheck: unknown control output %b at %0t", controls, $time);
       end
     end
-    if (unknown == 0) $display("xcheck: pass");
-    else $display("xcheck: FAIL, %0d cycles with an unknown control output", unknown);
+    if (busy != 0) $display("xcheck: FAIL, %0d reset cycles with the DFI not idle", busy);
+    if (unknown != 0) $display("xcheck: FAIL, %0d cycles with an unknown control output", unknown);
+    if (busy == 0 && unknown == 0) $display("xcheck: pass");
     $finish;
   end
 
