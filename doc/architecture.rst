@@ -2150,19 +2150,66 @@ result.
 8.4 Netlist checks
 ------------------
 
-``make netlist`` takes the netlist of ``make synth`` (``SYNTH_DIR`` names
-its folder), flattens it with the cell functions of the typical-corner
-Liberty files and runs two checks on it. The ``smoke`` test runs on the
-netlist in the top-level testbench under Verilator. In Icarus, the netlist
-starts from X, is held in reset for 16 cycles and is then run for 64 cycles
-with idle inputs. Every DFI control output, the AXI handshakes and
-responses, ``pready``, ``pslverr`` and ``irq_o`` must be known in each of
-those cycles.
+``make netlist`` synthesizes ``opd_top`` at reduced sizes and runs two checks
+on the netlist. The sizes are those of the small testbench build
+(``TB_SIZES=small``), which sets ``RdqEntries``, ``WrqEntries``,
+``RobEntries`` and ``ReadBursts`` to 16 in the testbench top, and the netlist
+script reads them from there. Synthesis is the ``synth`` step of the OpenROAD
+flow with ``syn/config.mk`` and ``syn/constraint.sdc``, with the sizes given
+as ``VERILOG_TOP_PARAMS``. ``SYNTH_DIR`` names a synthesis folder to check
+instead. A folder written by ``make netlist`` records its sizes, and a folder
+without that record is taken to be the full-size one of ``make synth``. The
+testbench is built at the sizes of the netlist.
 
-Neither check has a result at full size. Flattening the 882,357 cells takes
-about 10 minutes and 8 GB in Yosys. The Icarus compile of the flattened
-netlist passed 12.2 GB within 4.5 minutes and the Verilator build passed
-12.5 GB within 1.5 minutes, both still growing, and both were stopped on a
-23 GB machine shared with other runs. ``opd_top`` has no size parameter, so
-the reduced-size netlist that would fit in either simulator cannot be made
-yet, and ``make netlist`` fails.
+Every cell is simulated as a small module holding the function of its
+typical-corner Liberty cell, and the netlist keeps the hierarchy that
+synthesis gave it. The ``smoke`` test runs on the netlist in the top-level
+testbench under Verilator. In Icarus, the netlist starts from X, is held in
+reset for 16 cycles and is then run for 64 cycles with idle inputs. The DFI
+must be idle in every reset cycle (every CS_n high, CKE and RESET_n low, write
+and read enables low). Every DFI control output, the AXI handshakes and
+responses, ``pready``, ``pslverr`` and ``irq_o`` must be known in each cycle
+after reset. Every process is held to 8 GB of address space
+(``NETLIST_MEM_GB``), and a step that needs more fails the target, as does a
+missing netlist, a failed build or a time-out.
+
+Neither check has a result at reduced size yet, and ``make netlist`` has not
+been run to completion on the parameterized design. The figures below come
+from steps run by hand on a netlist of the same sizes, made before the size
+parameters existed by lowering the four package depths to 16 and running the
+same synthesis step. They are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+     - Result
+   * - Synthesis, flow ``synth`` step
+     - 31 min
+     - 2.2 GB
+     - 778,297 cells
+   * - Cells flattened into the whole netlist in Yosys
+     - 8.6 min
+     - 8.1 GB
+     - stopped by the kernel for lack of memory
+   * - Icarus compile of one ROB (72,346 cells), cells as modules
+     - 2.4 min
+     - 0.92 GB
+     - built
+   * - Icarus compile of the same ROB, cells flattened
+     - 1.7 min and 4.8 min
+     - 1.2 GB (Yosys) and 0.50 GB
+     - built
+
+The reduced netlist is nearly as large as the full one because of the ROB.
+The RAM wrapper keeps arrays of up to 4,096 bits in flops, and at 16 lines
+each half of a ROB holds exactly 4,096 bits, so the eight halves of the four
+ports are built from 191,102 cells of flops and multiplexers instead of
+register-file macros. Scaled by cell count from the ROB, an Icarus compile of
+the whole netlist with the cells as modules needs about 10 GB, above the
+limit, and the flattened form cannot be made within it. The Verilator build
+of the netlist has not been measured. A reduced set that fits needs a ROB
+that stays in macros (``RobEntries`` of 32) and further cuts, which is a
+change to the small testbench build.

@@ -82,7 +82,7 @@ Every figure below comes from the target named beside it.
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 55 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and other builds shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 14 units pass, the rest have no result (see known issues) | `make pnr` |
-| Synthesized netlist in `smoke`, and reset from X in Icarus with every control output known | both pass | no result, the full netlist is too large for either simulator here | `make netlist` |
+| Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile scales to about 10 GB (see known issues) | `make netlist` |
 
 ## Known issues
 
@@ -180,13 +180,19 @@ the suite.
   `make pnr` in the same folder. `opd_port_arb` was still routing when the run was
   stopped, and the remaining units were not reached, so they have no
   result.
-- `make netlist` fails because neither simulator can take the full netlist
-  on this machine. Flattening the 882,357 cells with the Liberty cell
-  functions takes about 10 minutes and 8 GB in Yosys. The Icarus compile
-  passed 12.2 GB within 4.5 minutes and the Verilator build 12.5 GB within
-  1.5 minutes, both still growing, and both were stopped, so neither the
-  `smoke` test nor the reset from X has a result. `opd_top` has no size
-  parameter, so no reduced netlist of the whole block can be made yet.
+- `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
+  testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
+  `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
+  the full-size run. At 16 lines each ROB half holds exactly the 4,096 bits that the
+  RAM wrapper keeps in flops, so the eight halves take 191,102 cells instead
+  of register-file macros. Flattening the Liberty cell functions into that
+  netlist was stopped by the kernel at 8.1 GB after 8.6 minutes. With the
+  cells kept as modules, an Icarus compile of one ROB (72,346 cells) took
+  0.92 GB, which scales to about 10 GB for the whole netlist, above the 8 GB
+  limit of each step. The Verilator build was not measured, and neither
+  check has a result. These figures come from steps run by hand on a netlist
+  made with the four package depths lowered to 16, before the size parameters
+  existed. `make netlist` itself has not been run to completion.
 
 ## Using it
 
@@ -199,8 +205,9 @@ corner and reports area and failing endpoints per unit. `make pnr` lays out
 each unit listed in `syn/pnr_units.txt` with the one flow configuration and
 SDC, because the full design is far past 40,000 cells, and checks routing,
 router DRC and setup and hold slack at the WC and BC corners. `make netlist`
-runs the synthesized netlist in one top-level test and from X in Icarus
-after `make synth`, or on the synthesis folder that `SYNTH_DIR` names.
+synthesizes `opd_top` at the sizes of the small testbench build and runs the
+netlist in one top-level test and from X in Icarus, or takes the synthesis
+folder that `SYNTH_DIR` names.
 `TB_SIZES=small dv/run_tests.sh` builds the testbench with the reduced
 queue and table sizes of section 2.1 of the Oropendola-DMC Microarchitecture.
 `make model` runs the Murphi models of ordering and
