@@ -2194,6 +2194,10 @@ same synthesis step. They are listed in the table below.
      - 8.6 min
      - 8.1 GB
      - stopped by the kernel for lack of memory
+   * - Icarus compile of the whole netlist, cells as modules, 8 GB limit
+     - 1.5 min
+     - 8.4 GB
+     - stopped at the limit (``bad_alloc``)
    * - Icarus compile of one ROB (72,346 cells), cells as modules
      - 2.4 min
      - 0.92 GB
@@ -2202,14 +2206,18 @@ same synthesis step. They are listed in the table below.
      - 1.7 min and 4.8 min
      - 1.2 GB (Yosys) and 0.50 GB
      - built
+   * - Verilator conversion of the same ROB to C++, cells as modules
+     - 9.9 min
+     - 5.7 GB
+     - 1 GB of C++, not compiled
 
 The reduced netlist is nearly as large as the full one because of the ROB.
 The RAM wrapper keeps arrays of up to 4,096 bits in flops, and at 16 lines
 each half of a ROB holds exactly 4,096 bits, so the eight halves of the four
 ports are built from 191,102 cells of flops and multiplexers instead of
-register-file macros. Scaled by cell count from the ROB, an Icarus compile of
-the whole netlist with the cells as modules needs about 10 GB, above the
-limit, and the flattened form cannot be made within it. The Verilator build
-of the netlist has not been measured. A reduced set that fits needs a ROB
-that stays in macros (``RobEntries`` of 32) and further cuts, which is a
-change to the small testbench build.
+register-file macros. The Verilator conversion of the ROB was run with
+Verilator's own optimizations off (``-O0``), unlike the testbench build,
+which passes ``-O0`` only to the C++ compiler. The Verilator build of the
+whole netlist has not been tried, because one ROB alone took 5.7 GB. A
+reduced set that fits needs a ROB that stays in macros (``RobEntries`` of 32)
+and further cuts, which is a change to the small testbench build.

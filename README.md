@@ -82,7 +82,7 @@ Every figure below comes from the target named beside it.
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 55 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and other builds shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 14 units pass, the rest have no result (see known issues) | `make pnr` |
-| Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile scales to about 10 GB (see known issues) | `make netlist` |
+| Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile stops at the 8 GB limit (see known issues) | `make netlist` |
 
 ## Known issues
 
@@ -187,10 +187,10 @@ the suite.
   RAM wrapper keeps in flops, so the eight halves take 191,102 cells instead
   of register-file macros. Flattening the Liberty cell functions into that
   netlist was stopped by the kernel at 8.1 GB after 8.6 minutes. With the
-  cells kept as modules, an Icarus compile of one ROB (72,346 cells) took
-  0.92 GB, which scales to about 10 GB for the whole netlist, above the 8 GB
-  limit of each step. The Verilator build was not measured, and neither
-  check has a result. These figures come from steps run by hand on a netlist
+  cells kept as modules, the Icarus compile of the whole netlist reached the
+  8 GB limit of each step after 1.5 minutes and stopped, and a Verilator
+  conversion of one ROB (72,346 cells) alone took 5.7 GB, so the Verilator
+  build of the whole netlist was not tried. Neither check has a result. These figures come from steps run by hand on a netlist
   made with the four package depths lowered to 16, before the size parameters
   existed. `make netlist` itself has not been run to completion.
 
