@@ -1176,11 +1176,12 @@ touched.
    * - ``StQuiet``
      - Offers nothing. Reads the lost range once from the history and marks
        the rows to reopen (section 6.3.2)
-     - ``dfi_alert_n_i`` is sampled high on all phases, 56 cycles have
-       passed since S and the lost range has been read
+     - ``dfi_alert_n_i`` is sampled high on all phases, 47 cycles have
+       passed since S + 2 and the lost range has been read
    * - ``StWake``
      - PDX or SRX to each touched rank in power-down or self-refresh. An SRE
-       sent in the window is dropped after its SRX
+       sent in the window is dropped after its SRX. Skipped when no touched
+       rank is asleep
      - All sent
    * - ``StPrea``
      - PREA to each touched rank
@@ -1194,23 +1195,32 @@ touched.
      - All sent or dropped
    * - ``StReplay``
      - Replays the lost records in their original order
-     - The last lost record is done
+     - The last record with work left is done
    * - ``StSleep``
-     - PDE to each touched rank that was in power-down at the mark
+     - PDE to each touched rank that was in power-down at the mark. Skipped
+       when there is none
      - All sent
    * - ``StDone``
      - Writes the log and pulses ``alert_o`` in the next cycle
      - Always
 
-The quiet time of 56 cycles (224 nCK) covers tPAR_ALERT_PW(max), which is
-192 nCK at DDR4-3200, counted from the first low sample. The device may pull
-ALERT_n low as early as tPAR_UNKNOWN after the failing command but ignores
-commands until tPAR_ALERT_ON plus tPAR_ALERT_PW(max) after it, and the
-remaining 32 nCK cover that difference (10 nCK at DDR4-3200).
+The device may pull ALERT_n low as early as tPAR_UNKNOWN after the failing
+command, but it ignores commands until tPAR_ALERT_ON plus tPAR_ALERT_PW(max)
+after that command. The first recovery command must therefore reach the
+device at least tPAR_ALERT_ON + tPAR_ALERT_PW(max) - tPAR_UNKNOWN after the
+first low phase, which is 202 nCK at DDR4-3200 (16 + 192 - 6) and 101 nCK at
+DDR4-1600. The low phase can be the last of cycle S, so 205 nCK from the
+first phase of S are needed. The quiet time of 47 cycles puts the first
+recovery command on the DFI in cycle S + 52 at the earliest (208 nCK), two
+cycles after its offer. A PHY command or alert delay only adds margin.
 
-Issue stays halted for at least 58 cycles after the alert sample, and then
-for the wake, PREA, MRS, reopen and replay commands at their timing. The completion
-bounds of the queues hold outside this time only.
+Issue stays halted for at least 49 cycles after the alert sample, and then
+for the wake, PREA, MRS, reopen and replay commands at their timing. The
+completion bounds of the queues hold outside this time only. Past the quiet
+time every wait of the recovery is a device rule checked by
+``opd_bank_timing``: tRP from PREA to MRS, tMOD from MRS to the reopen ACTs
+and the replay, tRRD and tFAW between ACTs, and tRCD from each ACT to its
+CAS.
 
 6.3.2 Replay of one record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1232,8 +1242,9 @@ below lists how each part is treated.
      - Never replayed. Power-down at the mark is restored by the wake and
        sleep steps, and a rank with a lost SRE stays awake
    * - ACT
-     - Replayed, or dropped when the bank is open at the recorded row. A PRE
-       is sent first when it is open at another row
+     - Replayed, or dropped when the bank is open at the recorded row or the
+       ACT is the first lost command of its bank. A PRE is sent first when
+       the bank is open at another row
    * - CAS (RD, RDA, WR, WRA)
      - Replayed with its tag and auto-precharge bit. When the bank is closed
        an ACT to the CAS row is sent first, and when it is open at another
@@ -1241,17 +1252,37 @@ below lists how each part is treated.
    * - Forward
      - Never replayed, because it sends nothing to the DRAM
 
-A record needs at least two cycles, because the history RAM is read one cycle
-ahead of the replay.
-
 The reads of ``StQuiet`` find, for each bank, the first lost command that
-uses it. When that command is an ACT or a CAS, the bank is marked with its
-row. A PRE to the bank, or a PREA, REF, MRS, ZQ, PDE or SRE to its rank,
-comes first otherwise, and the bank is not marked. ``StReopen`` opens the
-marked rows, paced only by tRRD and tFAW, so the CAS of each record finds its
-row open and the replay does not wait tRCD record by record. A marked bank
-that is open or whose rank is asleep is dropped and left to the replay. The
-reads take one cycle per lost record and end well inside the quiet time.
+uses it. When that command is a CAS, or an ACT that a lost CAS to its row
+follows before any PRE, the bank is marked with its row. A PRE to the bank,
+or a PREA, REF, MRS, ZQ, PDE or SRE to its rank, comes first otherwise, and
+the bank is not marked. ``StReopen`` opens the marked rows, paced only by
+tRRD and tFAW, so the CAS of each record finds its row open and the replay
+does not wait tRCD record by record. A marked bank that is open or whose
+rank is asleep is dropped and left to the replay. The reads take one cycle
+per lost record and end well inside the quiet time.
+
+A lost ACT that no lost CAS follows is not sent again. Its queue entries see
+the recovery PREA, lose their row hit and activate the row through the
+scheduler when they are picked. Every reopen ACT saved this way also leaves
+a slot of tFAW to the ACTs that the replay needs.
+
+The same reads mark each record that still has work for the replay, in a
+64-bit mask indexed by the distance from the first lost record. A record has
+no work left when it holds only commands that the recovery has already done:
+a PRE or PREA that is the first use of its banks, a PDE, PDX, SRE or SRX, an
+ACT whose row ``StReopen`` opens, and a forward. The replay goes from one
+marked record to the next, so an unmarked record takes no cycle. A reopen
+ACT that is dropped marks every lost record, because the replay then has
+ACTs to send that the mask left out.
+
+The history word of the first marked record is read during ``StReopen``, and
+the word of the next one in the cycle in which the current record finishes.
+A record therefore takes one cycle for each command it sends, plus any wait
+for its ready bits. A skipped record is not rewritten in the history and
+keeps its original stamp. A second alert that marks the reopen ACTs lost
+restarts at the first lost record, because the issue log gives that record
+for every cycle before the replay.
 
 6.3.3 Reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -422,7 +422,10 @@ change made for each.
      - Medium
      - The lost range is read during the quiet time, and the rows that the
        replay needs are opened after the MRS, paced only by tRRD and tFAW.
-       The bound is still missed (known issue)
+       The quiet time ends as soon as tPAR_ALERT_ON + tPAR_ALERT_PW(max)
+       allow, records with nothing left to send take no replay cycle, and a
+       lost ACT that no lost CAS follows is not sent again. The bound is
+       still missed on one seed (known issue)
      - ``alert_urgent``
    * - A5
      - A parity error on a command inside tRFC of an idle rank that has

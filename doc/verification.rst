@@ -1316,9 +1316,10 @@ picked in S reaches the DFI in S + 2, so the lost records are the DFI cycles
 with a command from S + 2 - W to S + 2. ``ALERT_LOG.lost`` must equal their
 number, ``ALERT_LOG.first`` must name a command of the first of them, and
 ``ALERT_LOG.ranks`` must cover their ranks. A command on the DFI from S + 3
-to S + 58 is an error. Every test also checks every R and B against the
-reference model, compares each line of its pool with the device contents at
-the end, and requires the parity error count of the devices to equal the
+to S + 51 is an error, because the first recovery command comes in S + 52 at
+the earliest (Microarchitecture, section 6.3.1). Every test also checks every
+R and B against the reference model, compares each line of its pool with the
+device contents at the end, and requires the parity error count of the devices to equal the
 number of injected errors and both ECC counters to stay at zero.
 
 12.2 Tests
@@ -1476,9 +1477,14 @@ The results on the current design are listed in the table below.
      - Rank 0 holds MR5 0x00003 and rank 1 0x000C3 after three recoveries
    * - ``alert_urgent``
      - 1
+     - Pass
+     - At most 122 cycles over the 176 urgent reads across a recovery and
+       62 over the 2,234 outside recoveries
+   * - ``alert_urgent``
+     - 2
      - Fail (known issue)
-     - 13 of 144 urgent reads across a recovery over 128 cycles, at most
-       150. At most 65 cycles over the 2,017 reads outside recoveries
+     - 2 of 196 urgent reads across a recovery over 128 cycles, at most 132.
+       At most 62 cycles over the 2,232 reads outside recoveries
 
 With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and

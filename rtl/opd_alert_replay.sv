@@ -44,7 +44,7 @@ module opd_alert_replay
 );
 
   // verilog_format: off
-  localparam int unsigned QuietCycles = 56;
+  localparam int unsigned QuietCycles = 47;
   localparam int unsigned QuietW      = 6;
   localparam int unsigned RankAgeW    = 8;
   // verilog_format: on
@@ -229,19 +229,18 @@ module opd_alert_replay
   opd_bundle_t              hist_bundle;
   logic        [IndexW-1:0] replay_ptr_q;
   logic        [IndexW-1:0] read_ptr_q;
-  logic                     read_en_q;
-  logic                     read_en;
+  logic                     read_replay_q;
+  logic                     replay_read;
+  logic        [IndexW-1:0] replay_index;
 
   // A bundle picked by the replay issues the record of the previous pointer
   assign issue_first = (state_q == StLookup) ? lost_lo : from_replay_q ? prev_ptr_q : head;
-
-  // The word being rewritten is never read in the same cycle
-  assign read_en = (state_q == StReplay) && !hist_update;
 
   // The quiet time reads the lost range once ahead of the replay
   logic              scan_read;
   logic              scan_valid_q;
   logic [IndexW-1:0] scan_ptr_q;
+  logic [IndexW-1:0] scan_rec_q;
 
   assign scan_read = (state_q == StQuiet) && !mark_q && (scan_ptr_q != lost_hi_q);
 
@@ -251,13 +250,22 @@ module opd_alert_replay
       now_q         <= '0;
       prev_ptr_q    <= '0;
       read_ptr_q    <= '0;
-      read_en_q     <= 1'b0;
+      read_replay_q <= 1'b0;
+      scan_rec_q    <= '0;
     end else begin
       from_replay_q <= replay_busy_o;
       now_q         <= now_q + 1'b1;
       prev_ptr_q    <= (state_q == StLookup) ? lost_lo : replay_ptr_q;
-      read_ptr_q    <= replay_ptr_q;
-      read_en_q     <= read_en;
+      if (scan_read) begin
+        read_replay_q <= 1'b0;
+        scan_rec_q    <= scan_ptr_q;
+      end else if (replay_read) begin
+        read_replay_q <= 1'b1;
+        read_ptr_q    <= replay_index;
+      end
+      if (mark_q) begin
+        read_replay_q <= 1'b0;
+      end
     end
   end
 
@@ -272,8 +280,8 @@ module opd_alert_replay
     .update_index_i (replay_ptr_q),
     .update_bundle_i(hist_bundle),
     .head_o         (head),
-    .read_i         (read_en || scan_read),
-    .read_index_i   (scan_read ? scan_ptr_q : replay_ptr_q),
+    .read_i         (replay_read || scan_read),
+    .read_index_i   (scan_read ? scan_ptr_q : replay_index),
     .read_bundle_o  (hist_bundle),
     .read_stamp_o   ()
   );
@@ -338,10 +346,17 @@ module opd_alert_replay
   // ===========================================================================
 
   // The scan finds, for every bank, the first lost command that uses it. A
-  // bank whose first use is an ACT or a CAS gets that row opened again before
-  // the replay, so the replay does not wait tRCD record by record. A PRE, or
-  // a command that needs the rank closed, ends the search for its banks.
+  // bank whose first use is a CAS, or an ACT followed by a CAS to its row,
+  // gets that row opened again before the replay, so the replay does not
+  // wait tRCD record by record. A PRE, or a command that needs the rank
+  // closed, ends the search for its banks. A lost ACT that no lost CAS
+  // follows is not sent again, because its queue entry sees the recovery
+  // PREA and activates the row itself. Leaving it out keeps the reopen ACTs
+  // clear of tFAW.
   logic [NumBanks-1:0]           seen_q;
+  logic [NumBanks-1:0]           open_q;
+  logic [NumBanks-1:0]           open_mc;
+  logic                          scan_cas_late;
   logic [NumBanks-1:0]           need_q;
   logic [NumBanks-1:0][RowW-1:0] need_row_q;
   logic [NumBanks-1:0]           seen_mc;
@@ -353,6 +368,12 @@ module opd_alert_replay
   logic                          scan_cas;
   logic [   BankW-1:0]           reopen_bank;
   logic                          reopen_any;
+  logic                          reopen_clear;
+  logic                          reopen_drop;
+  logic [NumBanks-1:0]           need_left;
+  logic                          scan_rank_seen;
+  logic                          scan_mc_left;
+  logic                          scan_keep;
 
   always_comb begin
     scan_mc_bank = {hist_bundle.mc.rank, hist_bundle.mc.bg, hist_bundle.mc.ba};
@@ -383,6 +404,40 @@ module opd_alert_replay
     scan_cas = scan_valid_q && hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd) &&
                !seen_act[scan_cas_bank];
 
+    // Rows opened by a first-use ACT and still open in the lost sequence
+    open_mc = open_q;
+    if (scan_valid_q) begin
+      unique case (hist_bundle.mc.cmd)
+        McPre:   open_mc[scan_mc_bank] = 1'b0;
+        McPrea, McRef, McMrs, McZqcs, McZqcl, McPde, McSre: begin
+          for (int b = 0; b < NumBanks; b++) begin
+            if (b / BanksPerRank == int'(hist_bundle.mc.rank)) begin
+              open_mc[b] = 1'b0;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    scan_cas_late = scan_valid_q && hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd) &&
+                    (open_mc[scan_cas_bank] || (scan_act && (scan_act_bank == scan_cas_bank)));
+
+    // Work left to the replay
+    scan_rank_seen = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if ((b / BanksPerRank == int'(hist_bundle.mc.rank)) && seen_q[b]) begin
+        scan_rank_seen = 1'b1;
+      end
+    end
+    unique case (hist_bundle.mc.cmd)
+      McNone, McPde, McPdx, McSre, McSrx: scan_mc_left = 1'b0;
+      McPre:                              scan_mc_left = seen_q[scan_mc_bank];
+      McPrea:                             scan_mc_left = scan_rank_seen;
+      default:                            scan_mc_left = 1'b1;
+    endcase
+    scan_keep = scan_mc_left || (hist_bundle.act.valid && !scan_act) ||
+                (hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd));
+
     reopen_bank = '0;
     for (int b = NumBanks - 1; b >= 0; b--) begin
       if (need_q[b]) begin
@@ -392,6 +447,64 @@ module opd_alert_replay
   end
 
   assign reopen_any = |need_q;
+
+  // A bank that cannot take its ACT is left to the replay
+  assign reopen_clear = (state_q == StReopen) && reopen_any && !mark_q &&
+                        (offer.act.valid || rows_i.open[reopen_bank] ||
+                         asleep[reopen_bank[BankW-1-:RankW]]);
+
+  assign reopen_drop = reopen_clear && !offer.act.valid;
+
+  always_comb begin
+    need_left = need_q;
+    if (reopen_clear) begin
+      need_left[reopen_bank] = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Replay walk
+  // ===========================================================================
+
+  // The scan leaves out every record whose commands the recovery has already
+  // done: a PRE or PREA that is the first use of its banks, power commands,
+  // and an ACT whose row StReopen opens. Bit i stands for record lost_lo_q + i,
+  // and the walk goes from one set bit to the next, so a skipped record takes
+  // no cycle. A reopen ACT that is dropped brings every record back.
+  logic [HistDepth-1:0] pending_q;
+  logic [HistDepth-1:0] act_skip_q;
+  logic [HistDepth-1:0] pending_rest;
+  logic [HistDepth-1:0] range_mask;
+  logic [   IndexW-1:0] cur_offset;
+  logic [   IndexW-1:0] scan_offset;
+  logic [   IndexW-1:0] next_offset;
+  logic                 next_any;
+  logic [   IndexW-1:0] next_ptr;
+
+  assign cur_offset  = replay_ptr_q - lost_lo_q;
+  assign scan_offset = scan_rec_q - lost_lo_q;
+
+  always_comb begin
+    pending_rest = pending_q;
+    if (state_q == StReplay) begin
+      pending_rest[cur_offset] = 1'b0;
+    end
+
+    next_any    = 1'b0;
+    next_offset = '0;
+    for (int i = HistDepth - 1; i >= 0; i--) begin
+      if (pending_rest[i]) begin
+        next_any    = 1'b1;
+        next_offset = IndexW'(i);
+      end
+    end
+
+    for (int i = 0; i < HistDepth; i++) begin
+      range_mask[i] = (IndexW'(i) < lost_count_q);
+    end
+  end
+
+  assign next_ptr = next_any ? (lost_lo_q + next_offset) : lost_hi_q;
 
   // ===========================================================================
   // Record replay
@@ -409,8 +522,9 @@ module opd_alert_replay
   logic                   target_open;
   logic                   target_hit;
 
-  // The read of the current pointer returns in the next cycle
-  assign rec_ok = read_en_q && (read_ptr_q == replay_ptr_q) && (state_q == StReplay) && !mark_q;
+  // The history word of the current pointer is read one cycle ahead and held
+  assign rec_ok = read_replay_q && (read_ptr_q == replay_ptr_q) && (state_q == StReplay) &&
+                  (replay_ptr_q != lost_hi_q) && !mark_q;
 
   always_comb begin
     mc_bank = {hist_bundle.mc.rank, hist_bundle.mc.bg, hist_bundle.mc.ba};
@@ -420,8 +534,9 @@ module opd_alert_replay
                (hist_bundle.mc.cmd inside {McPrea, McRef, McMrs, McZqcs, McZqcl} ||
                 ((hist_bundle.mc.cmd == McPre) && rows_i.open[mc_bank]));
 
-    // A recorded ACT whose row is already open has nothing left to do
-    need_act = !done_q[PartAct] && hist_bundle.act.valid &&
+    // A recorded ACT whose row is already open has nothing left to do, and
+    // neither has a first-use ACT, which StReopen sends when a CAS needs it
+    need_act = !done_q[PartAct] && hist_bundle.act.valid && !act_skip_q[cur_offset] &&
         !(rows_i.open[bank_index(hist_bundle.act.daddr)] &&
           (rows_i.row[bank_index(hist_bundle.act.daddr)] == hist_bundle.act.daddr.row));
 
@@ -546,6 +661,24 @@ module opd_alert_replay
   assign replay_bundle_o = offer;
   assign hist_update     = record_done && offered;
 
+  // The next record is read while the current one finishes. StReopen reads
+  // the first record, so the replay starts with its word in hand.
+  always_comb begin
+    replay_read  = 1'b0;
+    replay_index = replay_ptr_q;
+    if ((state_q == StReopen) && !mark_q) begin
+      replay_read  = next_any;
+      replay_index = next_ptr;
+    end else if ((state_q == StReplay) && !mark_q) begin
+      if (record_done) begin
+        replay_read  = next_any;
+        replay_index = next_ptr;
+      end else if (!rec_ok && (replay_ptr_q != lost_hi_q)) begin
+        replay_read = 1'b1;
+      end
+    end
+  end
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -553,13 +686,17 @@ module opd_alert_replay
   logic        [QuietW-1:0] quiet_q;
   logic        [       3:0] failures_q;
   logic        [       3:0] failures_d;
-  logic                     first_hit;
+  logic                     first_scan;
+  logic                     wake_any;
+  logic                     sleep_any;
   logic        [IndexW-1:0] lost_count_q;
   opd_bundle_t              first_q;
   logic        [       7:0] hold_q;
 
   assign failures_d = failures_q + 4'(failures_q != '1);
-  assign first_hit  = rec_ok && (replay_ptr_q == lost_lo_q);
+  assign first_scan = scan_valid_q && (scan_rec_q == lost_lo_q);
+  assign wake_any   = |(touched_q & asleep);
+  assign sleep_any  = |(touched_q & resleep);
 
   always_comb begin
     state_d = state_q;
@@ -575,14 +712,18 @@ module opd_alert_replay
         StLookup: state_d = StQuiet;
         StQuiet: begin
           if ((quiet_q == QuietW'(QuietCycles)) && !low_q && !scan_read && !scan_valid_q) begin
-            state_d = StWake;
+            state_d = wake_any ? StWake : StPrea;
           end
         end
         StWake:   state_d = step_any ? StWake : StPrea;
         StPrea:   state_d = step_any ? StPrea : StMrs;
         StMrs:    state_d = step_any ? StMrs : StReopen;
-        StReopen: state_d = reopen_any ? StReopen : StReplay;
-        StReplay: state_d = (replay_ptr_q == lost_hi_q) ? StSleep : StReplay;
+        StReopen: state_d = ((|need_left) || reopen_drop) ? StReopen : StReplay;
+        StReplay: begin
+          if ((replay_ptr_q == lost_hi_q) || (record_done && !next_any)) begin
+            state_d = sleep_any ? StSleep : StDone;
+          end
+        end
         StSleep:  state_d = step_any ? StSleep : StDone;
         StDone:   state_d = StIdle;
         default:  state_d = StFatal;
@@ -598,8 +739,11 @@ module opd_alert_replay
       scan_valid_q <= 1'b0;
       scan_ptr_q   <= '0;
       seen_q       <= '0;
+      open_q       <= '0;
       need_q       <= '0;
       need_row_q   <= '0;
+      pending_q    <= '0;
+      act_skip_q   <= '0;
       failures_q   <= '0;
       touched_q    <= '0;
       resleep_q    <= {MaxRanks{SleepNone}};
@@ -640,25 +784,38 @@ module opd_alert_replay
       if (state_q == StLookup) begin
         scan_ptr_q <= lost_lo;
         seen_q     <= '0;
+        open_q     <= '0;
         need_q     <= '0;
+        pending_q  <= '0;
       end else begin
         seen_q <= seen_act;
+        open_q <= open_mc;
         if (scan_cas) begin
           seen_q[scan_cas_bank] <= 1'b1;
         end
         if (scan_act) begin
-          need_q[scan_act_bank]     <= 1'b1;
+          open_q[scan_act_bank]     <= 1'b1;
           need_row_q[scan_act_bank] <= hist_bundle.act.daddr.row;
         end
         if (scan_cas) begin
           need_q[scan_cas_bank]     <= 1'b1;
           need_row_q[scan_cas_bank] <= hist_bundle.cas.daddr.row;
         end
-        // A bank that cannot take its ACT is left to the replay
-        if ((state_q == StReopen) && reopen_any && !mark_q &&
-            (offer.act.valid || rows_i.open[reopen_bank] ||
-             asleep[reopen_bank[BankW-1-:RankW]])) begin
+        if (scan_cas_late) begin
+          need_q[scan_cas_bank] <= 1'b1;
+        end
+        if (scan_valid_q) begin
+          pending_q[scan_offset]  <= scan_keep;
+          act_skip_q[scan_offset] <= scan_act;
+        end
+        if (reopen_clear) begin
           need_q[reopen_bank] <= 1'b0;
+          if (reopen_drop) begin
+            pending_q <= range_mask;
+          end
+        end
+        if (record_done) begin
+          pending_q[cur_offset] <= 1'b0;
         end
       end
 
@@ -690,11 +847,14 @@ module opd_alert_replay
       end
 
       // Record replay
-      if (first_hit) begin
+      if (first_scan) begin
         first_q <= hist_bundle;
       end
+      if ((state_q == StReopen) && (state_d == StReplay)) begin
+        replay_ptr_q <= next_ptr;
+      end
       if (record_done) begin
-        replay_ptr_q <= replay_ptr_q + 1'b1;
+        replay_ptr_q <= next_ptr;
         done_q       <= '0;
       end else if (part_done) begin
         done_q[part] <= 1'b1;
@@ -787,6 +947,9 @@ module opd_alert_replay
   a_replay_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StReplay |-> IndexW'(replay_ptr_q - lost_lo_q) <= IndexW'(lost_hi_q - lost_lo_q));
+
+  a_walk_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_ok |-> pending_q[cur_offset]);
 
   a_fatal_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_o |=> fatal_o && replay_busy_o);

@@ -174,9 +174,9 @@ endfunction
 
 // A bundle picked in cycle S is in issue in M = S + 1 and on the DFI in
 // S + 2, so the records lost at sample S went out in cycles S + 2 - W to
-// S + 2. The pick of M is halted, so a bundle on the DFI from S + 3 within
-// the 58 halted cycles is reported, and counted as lost because it follows
-// the alert.
+// S + 2. The pick of M is halted, and the first recovery command reaches
+// the DFI in S + 52 at the earliest, so a bundle on the DFI from S + 3 to
+// S + 51 is reported, and counted as lost because it follows the alert.
 task automatic check_alert_log(longint sample, int alerts, bit [1:0] rank_mask,
                                int expected_lost = -1);
   bit      [31:0] log_value;
@@ -198,7 +198,7 @@ task automatic check_alert_log(longint sample, int alerts, bit [1:0] rank_mask,
   foreach (u_mon.log_cmds[i]) begin
     cycle = u_mon.log_cmds[i].cycle;
     if (cycle < sample - alert_window) continue;
-    if (cycle > sample + 58) break;
+    if (cycle > sample + 51) break;
     if (cycle < sample + 2 - alert_window) continue;
     if (cycle != last) begin
       records++;
