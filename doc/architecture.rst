@@ -794,7 +794,12 @@ whose self-refresh entry becomes due leaves power-down with PDX first.
 
 Each rank sequencer counts its REF grants modulo four and clears the count at
 its SRX grant. At SRX it loads two extra REF in 2x mode when the count is odd,
-or four in 4x mode when the count is not zero. They are offered from
+or four in 4x mode when the count is not zero. A REF granted within
+``ALERT.window`` + 1 cycles before a lost mark is replayed and may reach the
+device twice, so the count is then uncertain. Such a mark sets a flag that the
+next SRX clears, and while it is set the extras are loaded whatever the
+count. Loading the extras never changes the count modulo the mode, and a
+device that does not owe them counts them as pulled in. They are offered from
 ``RankExit`` ahead of any other command of the rank, and they do not reduce
 the debt. The recovery SRX after a lost SRE is not a grant of the sequencer,
 so the count is cleared and the extras are loaded in the cycle the rank

@@ -519,3 +519,14 @@ the device rules. The table gives each with its fix.
      - High
      - A write that waits for an older write of its line claims no bank
      - ``idle_drain``
+   * - D7
+     - A REF inside the alert window that the device has executed is
+       replayed, so the device counts two REF where the rank sequencer counts
+       one. In 2x mode with an even count at the next SRE, the device owes
+       two extra REF2x after SRX and the controller sends none
+     - Medium
+     - A lost mark within ``ALERT.window`` + 1 cycles of a REF grant sets a
+       flag in the rank sequencer, and the next SRX sends the extras of the
+       mode whatever the count. A device that does not owe them takes them as
+       pulled-in refreshes, for which the pull-in limit leaves room
+     - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``

@@ -1192,10 +1192,10 @@ Each rank has its own refresh schedule. In 1x, 2x and 4x mode (``REF.mode``)
 one REF falls due every tREFI, tREFI/2 or tREFI/4, and up to 8, 16 or 32 of
 them can be postponed. When ``REF.pull_in`` is set, up to 8, 14 or 28 can be
 issued ahead of time on an idle rank. Pull-in stops short of the postponement
-limit in 2x and 4x mode to leave room for the extra REF commands after a
-recovery SRX (section 9), which a device that ignored the lost SRE takes as
-pulled-in refreshes. Self-refresh is entered only with no refresh owed, and
-the schedule restarts from zero at SRX.
+limit in 2x and 4x mode to leave room for extra REF commands that the device
+does not owe. A device that ignored a lost SRE (section 9), or that executed
+a replayed REF only once, takes them as pulled-in refreshes. Self-refresh is
+entered only with no refresh owed, and the schedule restarts from zero at SRX.
 
 While ``REF.enable`` is clear, no REF is issued to any rank, neither a due
 one nor one pulled in. ZQ calibration, power-down and self-refresh work as
@@ -1208,7 +1208,11 @@ may have executed the lost REF as well, so every such REF lowers by one the
 number of refreshes that the rank pulls in ahead of time, until the rank next
 enters self-refresh. When a rank leaves self-refresh in 2x mode and its
 count at SRE was odd, it receives two extra REF commands. In 4x mode it
-receives four when the count at SRE was not a multiple of four. The extra REF commands are the first commands to the rank
+receives four when the count at SRE was not a multiple of four. A rank that
+has had a REF replayed since its last SRX receives the extra REF commands of
+its mode at its next SRX whatever its count, because the device may have
+counted that REF twice. A device that owes no extras takes them as pulled-in
+refreshes. The extra REF commands are the first commands to the rank
 after SRX. They are issued one after the other from tXS after SRX, tRFC apart,
 so they can take longer than one refresh interval of the mode. They are
 counted like any other REF but do not count toward the refresh schedule. In

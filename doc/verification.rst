@@ -1399,6 +1399,16 @@ The tests are listed in the table below.
      - No urgent read over 128 cycles from AR to last R outside a refresh of
        its rank, whether or not it overlaps a recovery. The worst read
        across a recovery is printed with the DFI commands of its interval
+   * - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``
+     - Two ranks in 2x or 4x mode, tREFI 12480 nCK, pull-in off. Reads of
+       rank 1 until the idle rank 0 takes a REF, then a corrupted command 3
+       or more cycles after it, so the device executes the REF and the
+       recovery replays it. Rank 0 then enters self-refresh, one read wakes
+       it, and it stays awake for two refresh intervals. Rounds until four
+       recoveries replayed such a REF (at most 10)
+     - No device model error (extra REF owed at their deadline after SRX,
+       pull-in limit, refresh deadline), no extra REF owed at the end of a
+       round, refresh totals as in ``refresh``, one alert per round
 
 The fatal test drops the transfers that are still open at the end, because
 the controller answers none of them after the stop.

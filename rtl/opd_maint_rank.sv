@@ -126,6 +126,7 @@ module opd_maint_rank
   // ===========================================================================
 
   logic [       1:0] ref_count_q;
+  logic              ref_doubt_q;
   logic [ExtraW-1:0] extra_q;
   logic [ExtraW-1:0] extra_at_exit;
   logic              ref_gnt;
@@ -143,14 +144,28 @@ module opd_maint_rank
   // other SRX.
   assign lost_wake = (state_q == RankLost) && !replay_busy_i;
 
+  // A replayed REF reaches the device once or twice, so its count is then
+  // known only to within one. Such a rank gets the extras at its next SRX
+  // whatever the count. Extras that the device does not owe count as pulled
+  // in, and pull-in leaves room for them.
   always_comb begin
     extra_at_exit = '0;
     if (cfg_i.refresh.enable) begin
       unique case (cfg_i.refresh.mode)
-        Ref2x:   extra_at_exit = ref_count_q[0] ? ExtraW'(2) : '0;
-        Ref4x:   extra_at_exit = (ref_count_q != '0) ? ExtraW'(4) : '0;
+        Ref2x:   extra_at_exit = (ref_count_q[0] || ref_doubt_q) ? ExtraW'(2) : '0;
+        Ref4x:   extra_at_exit = ((ref_count_q != '0) || ref_doubt_q) ? ExtraW'(4) : '0;
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_doubt_q <= 1'b0;
+    end else if (srx_gnt || lost_wake) begin
+      ref_doubt_q <= 1'b0;
+    end else if (ref_lost_o) begin
+      ref_doubt_q <= 1'b1;
     end
   end
 

@@ -496,6 +496,8 @@ task automatic run_test(string name);
     "alert_window_max":   test_alert_window("max");
     "alert_mr5_rank":     test_alert_mr5_rank();
     "alert_urgent":       test_alert_urgent();
+    "ref_replay_sre_2x":  test_ref_replay_sre(2);
+    "ref_replay_sre_4x":  test_ref_replay_sre(4);
     "alert_sre_2x":       test_alert_sre_2x();
     "sr_reenter_2x":      test_sr_reenter_2x();
     "regulated_bound":    test_regulated_bound();

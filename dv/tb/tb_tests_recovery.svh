@@ -424,3 +424,118 @@ task automatic test_alert_urgent();
   if (counted[1] == 0) tb_log::error("no urgent read overlapped a recovery");
   check_alert_end(alert_falls.size(), alerts);
 endtask
+
+// =============================================================================
+// ref_replay_sre_2x, ref_replay_sre_4x
+// =============================================================================
+
+// A parity error on a rank 1 command a few cycles after a REF to rank 0
+// puts that REF in the window. The device has executed it and then gets its
+// replay, so it counts one REF more than the controller. Rank 0 then enters
+// self-refresh and is woken by one read, with pull-in off, so the first
+// scheduled REF after SRX comes one refresh interval later. Extra REF that
+// the device owes and does not get fail its check at tXS + extras x tRFC +
+// one interval after SRX.
+task automatic test_ref_replay_sre(int mode);
+  tb_dram_cfg_t        cfg;
+  tb_ctrl_t            settings;
+  bit           [29:0] pages    [$];
+  bit           [29:0] line;
+  longint              ref_seen;
+  longint              ref_cycle;
+  longint              sample;
+  int                  doubled;
+  int                  rounds;
+  int                  alerts;
+  int                  replayed;
+  int                  waited;
+  int                  interval;
+
+  max_cycles       = 400_000;
+  cfg              = maint_cfg(mode, 12480, 1'b1);
+  settings         = ctrl_defaults();
+  settings.pull_in = 0;
+  alert_start(cfg, settings);
+  interval = cfg.refi / mode / 4;
+  pick_rank_pages(2, pages);
+  fill_pages(pages);
+  watch_begin();
+
+  doubled = 0;
+  rounds  = 0;
+  alerts  = 0;
+  while (doubled < 4 && rounds < 10) begin
+    rounds++;
+
+    // Reads of rank 1 until a REF to rank 0, which is idle and refreshes on
+    // time, then an error on a command just after that REF
+    random_pace(10, 70);
+    ref_seen  = u_mon.counts[CmdRef];
+    ref_cycle = -1;
+    waited    = 0;
+    while (waited < 2 * interval + 400) begin
+      for (int p = 0; p < 3; p++) begin
+        if (master[p].outstanding() < 4) begin
+          line = pages[1+2*rng.below(2)] + 30'(rng.below(64));
+          master[p].submit(line_txn(1'b0, line, '0, '1, 8'(p)));
+        end
+      end
+      @(posedge clk);
+      waited++;
+      if (ref_cycle < 0 && u_mon.counts[CmdRef] != ref_seen) begin
+        ref_seen = u_mon.counts[CmdRef];
+        for (int i = u_mon.log_cmds.size() - 1; i >= 0; i--) begin
+          if (u_mon.log_cmds[i].cmd.kind == CmdRef) begin
+            if (u_mon.log_cmds[i].cmd.rank == 0) ref_cycle = u_mon.log_cmds[i].cycle;
+            break;
+          end
+        end
+        // Three cycles keep the REF clear of tPAR_UNKNOWN, so the device executes it
+        if (ref_cycle >= 0) begin
+          u_phy.corrupt_parity_from(CmdAny, 4 * (ref_cycle + 3));
+          waited = 2 * interval;
+        end
+      end
+    end
+    wait_idle();
+    if (ref_cycle < 0) continue;
+    wait_alert(alerts + 1, 4000, sample);
+    if (sample < 0) break;
+    alerts++;
+    wait_alert_count(alerts);
+    recovery_wait_idle(20000);
+
+    // A REF to rank 0 on the DFI within the recovery is a replay of one
+    // that the device already executed
+    replayed = 0;
+    foreach (u_mon.log_cmds[i])
+      if (u_mon.log_cmds[i].cmd.kind == CmdRef && u_mon.log_cmds[i].cmd.rank == 0 &&
+          u_mon.log_cmds[i].cycle > sample && u_mon.log_cmds[i].cycle < sample + 400 &&
+          sample - ref_cycle < alert_window)
+        replayed++;
+    $display("MEASURE round %0d: REF in cycle %0d, alert sample %0d, %0d REF replayed", rounds,
+             ref_cycle, sample, replayed);
+    if (replayed == 0) continue;
+    doubled++;
+
+    // Self-refresh, one read to rank 0, then awake past the extras deadline
+    set_power(16'hFFFF, 100, 1'b0, 1'b1);
+    wait_sleep(2'b01, 4 * interval, waited);
+    if (waited < 0) tb_log::error($sformatf("round %0d: rank 0 never reported sleep", rounds));
+    wait_cycles(rng.range(50, 500));
+    set_power(16'hFFFF, 16'hFFFF, 1'b0, 1'b0);
+    line = pages[0] + 30'(rng.below(64));
+    run_txn(3, line_txn(1'b0, line, '0, '1, 8'h3));
+    wait_cycles(2 * interval + cfg.xs / 4 + mode * model.rfc_cycles + 100);
+    if (u_phy.extra_refresh_owed(0) != 0)
+      tb_log::error($sformatf("round %0d: %0d extra REF owed after the SRX", rounds,
+                              u_phy.extra_refresh_owed(0)));
+  end
+
+  wait_quiet(40, 20000);
+  check_refresh_totals();
+  check_alert_end(alerts, alerts);
+  $display("MEASURE refresh mode %0dx: %0d rounds, %0d recoveries with a replayed REF", mode,
+           rounds, doubled);
+  if (doubled == 0) tb_log::error("no recovery replayed a REF that the device had executed");
+endtask
