@@ -2192,7 +2192,11 @@ point is excluded with its reason in the exclusion file.
 -----------
 
 ``mutants/table.tsv`` holds 30 one-line faults of the RTL, each with its old
-text, its new text and the test that must catch it. ``make mutants``
+text, its new text and the test that must catch it. Rows after them are not
+drawn. Each is a deliberate test bug placed by hand on a chosen line, to
+show that a named check of the testbench fires on it. Such a row has an id
+starting with D and the kind ``directed``, and it runs and counts like a
+drawn row. ``make mutants``
 (``mutants/run.sh``) applies every row to a copy of ``rtl/``, ``dv/`` and
 ``formal/``, builds the copy and runs the named test on it, ``MUTANT_JOBS``
 rows at a time. A moved line is found by its text, nearest to its recorded
