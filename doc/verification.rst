@@ -1495,6 +1495,16 @@ The results on the current design are listed in the table below.
      - Fail (known issue)
      - 2 of 196 urgent reads across a recovery over 128 cycles, at most 132.
        At most 62 cycles over the 2,232 reads outside recoveries
+   * - ``ref_replay_sre_2x``
+     - 1
+     - Pass
+     - 4 recoveries replayed a REF that the device had executed, in 5 rounds,
+       pulled in at most 2 (limit 16)
+   * - ``ref_replay_sre_4x``
+     - 1
+     - Pass
+     - 3 recoveries replayed a REF that the device had executed, in 10
+       rounds, pulled in at most 4 (limit 32)
 
 With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and

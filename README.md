@@ -51,7 +51,8 @@ The items below are built and run in the top-level tests.
   the parity latency on a quiet bus, controller-update, PHY-update and
   low-power handshakes.
 - Refresh per rank with postpone and pull-in and 1x, 2x and 4x modes, the
-  extra refreshes after self-refresh exit in 2x and 4x modes, ZQCS,
+  extra refreshes after self-refresh exit in 2x and 4x modes (also after a
+  replayed REF, which the device may have counted twice), ZQCS,
   power-down and self-refresh on idle timers, and a patrol scrubber.
 - CA-parity alert recovery: issue halts on the alert, the commands in the
   programmed window (2 to 18 cycles) are marked lost, the ranks are
@@ -72,6 +73,7 @@ Every figure below comes from the target named beside it.
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
 | Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 85 cycles (6 seeds, data bus 19.0% to 19.8% busy, 42.4% to 43.9% with the writes alone) | `make test` (`urgent_bound`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 or 9 alerts | 128 cycles | 122, 132 and 121 cycles (seeds 1, 2 and 3), 2 of 552 reads over 128 (see known issues) | `make test` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 93.8% with one stream per rank | `make test` (`seq_bw`) |
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.8% and 90.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
@@ -91,28 +93,21 @@ built, with its reason. The failing tests are listed in
 `dv/tests/cases/known_issues.list`, so they run and report without failing
 the suite.
 
-- `alert_urgent`: an urgent read that meets an alert recovery exceeds the
-  128-cycle urgent bound, and the specification gives no exception for a
-  recovery. Under the `urgent_bound` load with eight alerts, 13 of 144
-  urgent reads across a recovery took more than 128 cycles (at most 150),
-  while the 2,017 reads outside recoveries took at most 65. In the worst
-  read the CAS went out 2 cycles after the alert sample S and was lost. The
-  recovery then took PREA at S + 62 (56 quiet cycles that cover
-  tPAR_ALERT_PW, then wake and PREA timing), MRS at S + 68 (tRP), four
-  reopen ACTs from S + 75 (tMOD), the replayed RDA at S + 90 (tRCD and four
-  ACT-only records at 2 cycles each) and the last R beat at S + 102. The
-  read had already waited 48 cycles behind writes before the alert. The
-  device rules alone (tPAR_ALERT_PW, tRP, tMOD, tRCD and the read latency)
-  keep the read at least about 85 cycles from the alert, so a lost urgent
-  read that is more than about 40 cycles old at the alert cannot meet the
-  bound. Reopening the rows before the replay removed the tRCD wait of
-  each record. A record with nothing left to send still takes two replay
-  cycles, which a faster skip could shorten.
-- A REF in the alert window that the device executed is replayed and
-  reaches the device twice, while the controller counts it once toward the
-  REF count of specification section 7.5. In 2x and 4x mode the two counts
-  can then differ at the next SRE, so the extra refreshes after that exit
-  can be missing. Found by reading the design, no test aims at it.
+- `alert_urgent` seed 2: an urgent read that meets an alert recovery can
+  still exceed the 128-cycle urgent bound, and the specification gives no
+  exception for a recovery. Under the `urgent_bound` load with nine alerts,
+  2 of 196 urgent reads across a recovery took more than 128 cycles (at
+  most 132). Seeds 1 and 3 pass at 122 and 121 cycles. The worst read
+  entered 27 cycles before the alert sample S and needed another row of a
+  bank that a lost read had open. The recovery sent PREA at S + 52, MRS at
+  S + 58 (tRP), three reopen ACTs from S + 65 (tMOD) and the three replayed
+  RDA from S + 74 (tRCD after the last reopen), and it ended at S + 76. The
+  read then waited for the auto-precharge of the replayed RDA to its bank,
+  and its ACT came at S + 87, its RDA at S + 93 and its last R beat at
+  S + 105. Every wait after the quiet time is a device rule. The reopen
+  ACTs go lowest bank first, so the bank of the first replayed CAS can be
+  opened last. Opening them in the order of first use would save up to 3
+  cycles in this case.
 - A read that waits for an older queued read of its line (of any port and
   ID) lends that read its class, and the promoted read is urgent work that
   the L_U term of the urgent bound (specification section 6.4) does not
