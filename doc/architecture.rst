@@ -1276,10 +1276,10 @@ The same reads mark each record that still has work for the replay, in a
 64-bit mask indexed by the distance from the first lost record. A record has
 no work left when it holds only commands that the recovery has already done:
 a PRE or PREA that is the first use of its banks, a PDE, PDX, SRE or SRX, an
-ACT whose row ``StReopen`` opens, and a forward. The replay goes from one
-marked record to the next, so an unmarked record takes no cycle. A reopen
-ACT that is dropped marks every lost record, because the replay then has
-ACTs to send that the mask left out.
+ACT that is the first use of its bank, and a forward. The replay goes from
+one marked record to the next, so an unmarked record takes no cycle. A
+reopen ACT that is dropped marks every lost record, because its bank is then
+not in the state that the mask assumes.
 
 The history word of the first marked record is read during ``StReopen``, and
 the word of the next one in the cycle in which the current record finishes.

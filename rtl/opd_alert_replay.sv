@@ -466,11 +466,11 @@ module opd_alert_replay
   // Replay walk
   // ===========================================================================
 
-  // The scan leaves out every record whose commands the recovery has already
-  // done: a PRE or PREA that is the first use of its banks, power commands,
-  // and an ACT whose row StReopen opens. Bit i stands for record lost_lo_q + i,
-  // and the walk goes from one set bit to the next, so a skipped record takes
-  // no cycle. A reopen ACT that is dropped brings every record back.
+  // The scan leaves out every record with nothing left to send: a PRE or
+  // PREA that is the first use of its banks, power commands, and an ACT that
+  // is the first use of its bank. Bit i stands for record lost_lo_q + i, and
+  // the walk goes from one set bit to the next, so a skipped record takes no
+  // cycle. A reopen ACT that is dropped brings every record back.
   logic [HistDepth-1:0] pending_q;
   logic [HistDepth-1:0] act_skip_q;
   logic [HistDepth-1:0] pending_rest;
