@@ -80,23 +80,25 @@ module opd_alert_replay
   localparam logic [BgW-1:0] Mr5Bg = BgW'(1);
   localparam logic [BaW-1:0] Mr5Ba = BaW'(1);
 
-  state_e                state_q;
-  state_e                state_d;
+  state_e                     state_q;
+  state_e                     state_d;
 
-  logic   [  IndexW-1:0] lost_lo_q;
-  logic   [  IndexW-1:0] lost_hi_q;
-  logic   [  IndexW-1:0] lost_lo;
-  logic   [  IndexW-1:0] log_span;
-  logic   [  IndexW-1:0] pending_span;
-  logic                  restart_q;
+  logic        [  IndexW-1:0] lost_lo_q;
+  logic        [  IndexW-1:0] lost_hi_q;
+  logic        [  IndexW-1:0] lost_count_q;
+  logic        [  IndexW-1:0] lost_lo;
+  logic        [  IndexW-1:0] log_span;
+  logic        [  IndexW-1:0] pending_span;
+  logic                       restart_q;
+  opd_bundle_t                offer;
 
   // ===========================================================================
   // Configuration
   // ===========================================================================
 
-  logic   [         7:0] window_q;
-  logic   [         3:0] retry_q;
-  logic   [MaxRanks-1:0] ranks_cfg_q;
+  logic        [         7:0] window_q;
+  logic        [         3:0] retry_q;
+  logic        [MaxRanks-1:0] ranks_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -580,11 +582,10 @@ module opd_alert_replay
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  opd_mcmd_t   step_cmd;
-  opd_bundle_t offer;
-  logic        offered;
-  logic        part_done;
-  logic        record_done;
+  opd_mcmd_t step_cmd;
+  logic      offered;
+  logic      part_done;
+  logic      record_done;
 
   // One command per cycle, and only with its ready bit set
   always_comb begin
@@ -689,7 +690,6 @@ module opd_alert_replay
   logic                     first_scan;
   logic                     wake_any;
   logic                     sleep_any;
-  logic        [IndexW-1:0] lost_count_q;
   opd_bundle_t              first_q;
   logic        [       7:0] hold_q;
 
