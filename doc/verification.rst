@@ -2357,6 +2357,33 @@ survived as the two waived rows. The table below gives each row's result.
 M01 took the longest build because it was the first to need the root file of
 the model rebuilt, before the object cache held it.
 
+The directed rows were run one at a time with ``mutants/run_one.sh``, each
+from a full coverage build of the design with the replayed-REF change, and
+have not yet run within a whole ``make mutants``. Their results and the
+checks that stopped the tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Result
+     - Build and test wall time
+     - Check that fired
+   * - D01
+     - Killed
+     - build 1296 s, test 65 s
+     - The device model's rule against an SRE with no REF since SRX. It is
+       checked ahead of the SRE-while-owed check, so with no extra REF sent
+       it ends the run first
+   * - D02
+     - Killed
+     - build 876 s, test 30 s
+     - An extra REF still owed one refresh interval after SRX
+   * - D03
+     - No result yet
+     - build not finished at the time of writing
+     - Aimed at the SRE-while-owed check
+
 17.3 Equivalence proofs
 -----------------------
 
