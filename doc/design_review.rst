@@ -498,7 +498,8 @@ the device rules. The table gives each with its fix.
        extras
      - Low
      - A test without pull-in wakes the rank briefly after an entry that
-       owes extras, so the next SRE comes before any scheduled REF
+       owes extras, so the next SRE comes before any scheduled REF. The check
+       fires on the directed mutant D03, which sends one of the two extras
      - ``sr_reenter_2x``
    * - D5
      - A port held back by its bandwidth regulator misses the class bounds

@@ -2380,9 +2380,10 @@ checks that stopped the tests are listed below.
      - build 876 s, test 30 s
      - An extra REF still owed one refresh interval after SRX
    * - D03
-     - No result yet
-     - build not finished at the time of writing
-     - Aimed at the SRE-while-owed check
+     - Killed
+     - build 1640 s, test 41 s
+     - An SRE with one extra REF owed from the last SRX, the device model's
+       SRE-while-owed check
 
 17.3 Equivalence proofs
 -----------------------

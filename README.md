@@ -80,7 +80,7 @@ Every figure below comes from the target named beside it.
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.5% of branches over all 99 tests, every plan cover point hit | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | best run: 882,357 cells, 115,754 um2, worst slack -594.9 ps, 7,397 failing endpoints; current design -896.1 ps (see known issues) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). Directed rows D01 and D02 killed when run alone, D03 without a result | `make ci` (mutant step) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). Directed rows D01 to D03 killed when run alone (`mutants/run_one.sh`) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 55 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and other builds shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 14 units pass, the rest have no result (see known issues) | `make pnr` |
@@ -112,12 +112,6 @@ the suite.
   ID) lends that read its class, and the promoted read is urgent work that
   the L_U term of the urgent bound (specification section 6.4) does not
   count. No test has failed on it, and none aims at it.
-- The check in the device model that no SRE comes while extra refreshes are
-  owed after a self-refresh exit has not yet been seen to fire. The
-  directed mutant D01, which skips the extra refreshes, is killed by
-  `sr_reenter_2x`, but by the device model's rule against an SRE with no
-  REF since SRX, which is checked first. D03, which sends one of the two
-  extra REF2x, aims at the owed check and has no result yet.
 - Under the urgent load of `urgent_bound` the data bus is only 19.0% to
   19.8% busy (21.5% to 22.6% before the per-ID read return), although the same three write ports alone keep it 42.4% to 43.9%
   busy against a tFAW limit of 44.4%, and the design refuses about 93% of their
