@@ -422,7 +422,10 @@ change made for each.
      - Medium
      - The lost range is read during the quiet time, and the rows that the
        replay needs are opened after the MRS, paced only by tRRD and tFAW.
-       The bound is still missed (known issue)
+       The quiet time ends as soon as tPAR_ALERT_ON + tPAR_ALERT_PW(max)
+       allow, records with nothing left to send take no replay cycle, and a
+       lost ACT that no lost CAS follows is not sent again. The bound is
+       still missed on one seed (known issue)
      - ``alert_urgent``
    * - A5
      - A parity error on a command inside tRFC of an idle rank that has
@@ -495,7 +498,8 @@ the device rules. The table gives each with its fix.
        extras
      - Low
      - A test without pull-in wakes the rank briefly after an entry that
-       owes extras, so the next SRE comes before any scheduled REF
+       owes extras, so the next SRE comes before any scheduled REF. The check
+       fires on the directed mutant D03, which sends one of the two extras
      - ``sr_reenter_2x``
    * - D5
      - A port held back by its bandwidth regulator misses the class bounds
@@ -516,3 +520,14 @@ the device rules. The table gives each with its fix.
      - High
      - A write that waits for an older write of its line claims no bank
      - ``idle_drain``
+   * - D7
+     - A REF inside the alert window that the device has executed is
+       replayed, so the device counts two REF where the rank sequencer counts
+       one. In 2x mode with an even count at the next SRE, the device owes
+       two extra REF2x after SRX and the controller sends none
+     - Medium
+     - A lost mark within ``ALERT.window`` + 1 cycles of a REF grant sets a
+       flag in the rank sequencer, and the next SRX sends the extras of the
+       mode whatever the count. A device that does not owe them takes them as
+       pulled-in refreshes, for which the pull-in limit leaves room
+     - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``

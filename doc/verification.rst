@@ -1316,9 +1316,10 @@ picked in S reaches the DFI in S + 2, so the lost records are the DFI cycles
 with a command from S + 2 - W to S + 2. ``ALERT_LOG.lost`` must equal their
 number, ``ALERT_LOG.first`` must name a command of the first of them, and
 ``ALERT_LOG.ranks`` must cover their ranks. A command on the DFI from S + 3
-to S + 58 is an error. Every test also checks every R and B against the
-reference model, compares each line of its pool with the device contents at
-the end, and requires the parity error count of the devices to equal the
+to S + 51 is an error, because the first recovery command comes in S + 52 at
+the earliest (Microarchitecture, section 6.3.1). Every test also checks every
+R and B against the reference model, compares each line of its pool with the
+device contents at the end, and requires the parity error count of the devices to equal the
 number of injected errors and both ECC counters to stay at zero.
 
 12.2 Tests
@@ -1398,6 +1399,16 @@ The tests are listed in the table below.
      - No urgent read over 128 cycles from AR to last R outside a refresh of
        its rank, whether or not it overlaps a recovery. The worst read
        across a recovery is printed with the DFI commands of its interval
+   * - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``
+     - Two ranks in 2x or 4x mode, tREFI 12480 nCK, pull-in off. Reads of
+       rank 1 until the idle rank 0 takes a REF, then a corrupted command 3
+       or more cycles after it, so the device executes the REF and the
+       recovery replays it. Rank 0 then enters self-refresh, one read wakes
+       it, and it stays awake for two refresh intervals. Rounds until four
+       recoveries replayed such a REF (at most 10)
+     - No device model error (extra REF owed at their deadline after SRX,
+       pull-in limit, refresh deadline), no extra REF owed at the end of a
+       round, refresh totals as in ``refresh``, one alert per round
 
 The fatal test drops the transfers that are still open at the end, because
 the controller answers none of them after the stop.
@@ -1476,9 +1487,24 @@ The results on the current design are listed in the table below.
      - Rank 0 holds MR5 0x00003 and rank 1 0x000C3 after three recoveries
    * - ``alert_urgent``
      - 1
+     - Pass
+     - At most 122 cycles over the 176 urgent reads across a recovery and
+       62 over the 2,234 outside recoveries
+   * - ``alert_urgent``
+     - 2
      - Fail (known issue)
-     - 13 of 144 urgent reads across a recovery over 128 cycles, at most
-       150. At most 65 cycles over the 2,017 reads outside recoveries
+     - 2 of 196 urgent reads across a recovery over 128 cycles, at most 132.
+       At most 62 cycles over the 2,232 reads outside recoveries
+   * - ``ref_replay_sre_2x``
+     - 1
+     - Pass
+     - 4 recoveries replayed a REF that the device had executed, in 5 rounds,
+       pulled in at most 2 (limit 16)
+   * - ``ref_replay_sre_4x``
+     - 1
+     - Pass
+     - 3 recoveries replayed a REF that the device had executed, in 10
+       rounds, pulled in at most 4 (limit 32)
 
 With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and
@@ -2176,7 +2202,11 @@ point is excluded with its reason in the exclusion file.
 -----------
 
 ``mutants/table.tsv`` holds 30 one-line faults of the RTL, each with its old
-text, its new text and the test that must catch it. ``make mutants``
+text, its new text and the test that must catch it. Rows after them are not
+drawn. Each is a deliberate test bug placed by hand on a chosen line, to
+show that a named check of the testbench fires on it. Such a row has an id
+starting with D and the kind ``directed``, and it runs and counts like a
+drawn row. ``make mutants``
 (``mutants/run.sh``) applies every row to a copy of ``rtl/``, ``dv/`` and
 ``formal/``, builds the copy and runs the named test on it, ``MUTANT_JOBS``
 rows at a time. A moved line is found by its text, nearest to its recorded
@@ -2326,6 +2356,34 @@ survived as the two waived rows. The table below gives each row's result.
 
 M01 took the longest build because it was the first to need the root file of
 the model rebuilt, before the object cache held it.
+
+The directed rows were run one at a time with ``mutants/run_one.sh``, each
+from a full coverage build of the design with the replayed-REF change, and
+have not yet run within a whole ``make mutants``. Their results and the
+checks that stopped the tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Result
+     - Build and test wall time
+     - Check that fired
+   * - D01
+     - Killed
+     - build 1296 s, test 65 s
+     - The device model's rule against an SRE with no REF since SRX. It is
+       checked ahead of the SRE-while-owed check, so with no extra REF sent
+       it ends the run first
+   * - D02
+     - Killed
+     - build 876 s, test 30 s
+     - An extra REF still owed one refresh interval after SRX
+   * - D03
+     - Killed
+     - build 1640 s, test 41 s
+     - An SRE with one extra REF owed from the last SRX, the device model's
+       SRE-while-owed check
 
 17.3 Equivalence proofs
 -----------------------
