@@ -71,6 +71,9 @@ class tb_axi_txn;
   // Older urgent and lent read lines of the channel ahead of an urgent read
   int                         lines_urgent;
 
+  // Completion bound the model applied, from entry, -1 until checked
+  longint                     bound           = -1;
+
   bit                         decerr;
   bit                         urgent;
   bit                         check_data      = 1'b1;

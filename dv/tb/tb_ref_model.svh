@@ -538,6 +538,7 @@ class tb_ref_model;
         regulator_term(txn);
     if (!(txn.urgent && txn.lines() == 1 && urgent_checked))
       bound = queued_bound(txn, bound, txn.t_entry);
+    txn.bound = bound;
     if (counted > bound) begin
       tb_log::error($sformatf(
                     "read took %0d cycles from entry (AR + %0d) to last R, bound %0d, %0d older urgent lines: %s",

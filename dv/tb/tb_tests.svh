@@ -422,6 +422,7 @@ endtask
 `include "tb_tests_ids.svh"
 `include "tb_tests_recovery.svh"
 `include "tb_tests_deadline.svh"
+`include "tb_tests_corner.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -502,6 +503,10 @@ task automatic run_test(string name);
     "sr_reenter_2x":      test_sr_reenter_2x();
     "regulated_bound":    test_regulated_bound();
     "idle_drain":         test_idle_drain();
+    "alert_ref_sre_2x":   test_alert_ref_sre(2);
+    "alert_ref_sre_4x":   test_alert_ref_sre(4);
+    "urgent_promote":     test_urgent_promote();
+    "reset_in_recovery":  test_reset_in_recovery();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
