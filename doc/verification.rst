@@ -449,6 +449,18 @@ The tests are listed below.
        are counted and printed. The data-bus occupancy of the writes alone
        is at least the floor of section 5.1. The occupancy under the urgent
        load and the share of W beats refused are printed
+   * - ``urgent_promote``
+     - The load of ``urgent_bound`` for eight refresh intervals, except
+       that the line of every urgent read is first read by one to three of
+       ports 0 to 2 in the normal class (IDs 4 to 7). The urgent read
+       follows 2 to 12 cycles after those reads entered their port tables.
+       Closed page policy, open with ``+OPEN_PAGE``
+     - Every urgent read within the bound of specification section 6.4 as
+       the model computes it, in which the promoted normal reads are not
+       counted in ``L_U``. The largest latency with its bound and the least
+       margin are printed. At least one urgent read found a normal read of
+       its line still queued, with no read CAS of the line on the DFI
+       between the entry of the normal read and that of the urgent read
    * - ``rand_bw``
      - Two ranks, random one-line bursts on 96 pages from four ports, two
        reads per write, seeds 1 and 2
@@ -1409,6 +1421,31 @@ The tests are listed in the table below.
      - No device model error (extra REF owed at their deadline after SRX,
        pull-in limit, refresh deadline), no extra REF owed at the end of a
        round, refresh totals as in ``refresh``, one alert per round
+   * - ``alert_ref_sre_2x``, ``alert_ref_sre_4x``
+     - Two ranks in 2x or 4x mode, tREFI 12480 nCK, ``REF.pull_in`` clear,
+       ``ALERT.window`` 12. Random traffic runs on both ranks until a REF,
+       and the first command 2 or 3 cycles later is corrupted. That command
+       goes to the other rank while the refreshed rank runs tRFC, so the
+       device of the refreshed rank has executed the REF and takes its
+       replay as a second one. Traffic then stops. Once the device has
+       counted a number of REF commands since its last SRX that is not a
+       multiple of the mode, while that number less the replays is, both
+       ranks enter self-refresh and are woken 100 to 600 cycles later.
+       Rounds until three such entries (at most 12)
+     - No extra REF owed by the device model one refresh interval after
+       each SRX, by its own check and by a read of its count after tXS, the
+       extras and one interval. At least one such entry, refresh totals as
+       in ``refresh``, one parity error per alert
+   * - ``reset_in_recovery``
+     - Two ranks, open policy, random traffic with 12 bursts open per port,
+       a corrupted RD or WR, then ``rst_ni`` low for 12 cycles from 1 to 90
+       cycles after the alert sample. An APB read of ``ALERT_CNT`` and a
+       write start in the first cycle after reset. After init the pool is
+       written again and 120 random bursts run on every port
+     - ``ALERT_CNT`` still zero when reset falls. The APB read completes in
+       its first access phase and reads zero, no AXI transfer before init,
+       no R or B for a request dropped by the reset, every read after reset
+       returns the model's data
 
 The fatal test drops the transfers that are still open at the end, because
 the controller answers none of them after the stop.
