@@ -451,7 +451,7 @@ The tests are listed below.
        load and the share of W beats refused are printed
    * - ``urgent_promote``
      - The load of ``urgent_bound`` for eight refresh intervals, except
-       that the line of every urgent read is first read by one to three of
+       that the line of every urgent read is first read by one or two of
        ports 0 to 2 in the normal class (IDs 4 to 7). The urgent read
        follows 2 to 12 cycles after those reads entered their port tables.
        Closed page policy, open with ``+OPEN_PAGE``
@@ -681,6 +681,9 @@ The results of the last run are listed below.
    * - ``rand_bw`` seeds 1 and 2
      - Pass
      - Occupancy 75.2% and 77.6% against 83.9% and 84.6% for the ideal scheduler, 89.6% and 91.7% of it (target 85%)
+   * - ``urgent_promote`` seed 1, closed page policy, and seed 4, open page policy
+     - Pass
+     - All 2,410 and 2,419 urgent reads within their bounds, at most 183 and 182 cycles from entry (bounds 274 and 272 there, with a REF), least margin 61 and 54 cycles
 
 The performance figures above were measured with ``dv/run_tests.sh``, the
 script behind ``make test``, on the performance lines of the test list. The
@@ -1542,10 +1545,32 @@ The results on the current design are listed in the table below.
      - Pass
      - 3 recoveries replayed a REF that the device had executed, in 10
        rounds, pulled in at most 4 (limit 32)
+   * - ``alert_ref_sre_2x``
+     - 1
+     - Fail (known issue), before the refresh fix
+     - In each of three rounds the device had taken 3 or 5 REF2x, one of
+       them a replay, at SRE and received one REF in the interval after
+       SRX instead of two extras. In the third round rank 0 also entered
+       self-refresh with an extra still owed from the second
+   * - ``alert_ref_sre_4x``
+     - 1
+     - Fail (known issue), before the refresh fix
+     - The device had taken 5 or 9 REF4x, one of them a replay, at SRE and
+       received one or two REF after SRX instead of four extras. A round
+       whose REF fell outside the window got its four extras
+   * - ``reset_in_recovery``
+     - 1, 2
+     - Pass
+     - Reset 15 and 22 cycles after the alert sample with 48 requests open,
+       262 and 254 reads checked after reset
 
 With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and
 the device contents, as they must.
+
+The first device model error stops a run, so the figures of
+``alert_ref_sre_2x`` and ``alert_ref_sre_4x`` above were taken with
+``+verilator+error+limit+1000``, which lets every round complete.
 
 13. Formal proofs of the read queue
 ===================================

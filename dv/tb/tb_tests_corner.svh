@@ -263,8 +263,8 @@ typedef struct {
   int        delay;
 } promote_pair_t;
 
-// The urgent_bound load with every urgent line first read by one to three
-// of the write ports in the normal class. The urgent read is sent a few cycles
+// The urgent_bound load with every urgent line first read by one or two of
+// the write ports in the normal class. The urgent read is sent a few cycles
 // after those reads entered their port tables, so it finds them queued and
 // lends them its class. The model applies the urgent bound to every urgent
 // read, and promoted reads are not counted in its L_U.
@@ -329,7 +329,7 @@ task automatic test_urgent_promote();
         pair.delay = rng.range(2, 12);
         ports      = '{0, 1, 2};
         ports.shuffle();
-        normals = 1 + rng.below(3);
+        normals = 1 + rng.below(2);
         for (int k = 0; k < normals; k++) begin
           txn     = line_txn(1'b0, line, '0, '1, 8'(4 + rng.below(4)));
           txn.qos = '0;

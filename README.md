@@ -123,7 +123,12 @@ the suite.
 - A read that waits for an older queued read of its line (of any port and
   ID) lends that read its class, and the promoted read is urgent work that
   the L_U term of the urgent bound (specification section 6.4) does not
-  count. No test has failed on it, and none aims at it.
+  count. `urgent_promote` aims at it with the `urgent_bound` load and one
+  or two normal reads ahead of every urgent line. It has not failed: seed 1
+  (closed pages) and seed 4 (open pages) kept all 2,410 and 2,419 urgent
+  reads within their bounds, at most 183 and 182 cycles from entry, with a
+  least margin of 61 and 54 cycles. Its check that the normal reads were
+  still queued when the urgent read arrived has not run yet.
 - Under the urgent load of `urgent_bound` the data bus is only 19.0% to
   19.8% busy (21.5% to 22.6% before the per-ID read return), although the same three write ports alone keep it 42.4% to 43.9%
   busy against a tFAW limit of 44.4%, and the design refuses about 93% of their
