@@ -683,7 +683,7 @@ The results of the last run are listed below.
      - Occupancy 75.2% and 77.6% against 83.9% and 84.6% for the ideal scheduler, 89.6% and 91.7% of it (target 85%)
    * - ``urgent_promote`` seed 1, closed page policy, and seed 4, open page policy
      - Pass
-     - All 2,410 and 2,419 urgent reads within their bounds, at most 183 and 182 cycles from entry (bounds 274 and 272 there, with a REF), least margin 61 and 54 cycles
+     - All 2,410 and 2,419 urgent reads within their bounds, at most 183 and 182 cycles from entry (bounds 274 and 272 there, with a REF), least margin 61 and 54 cycles. A normal read of the line still queued at the entry of 2,341 and 2,355 of them. The 52 reads of each run with the plain 128-cycle bound took at most 58 and 74 cycles
 
 The performance figures above were measured with ``dv/run_tests.sh``, the
 script behind ``make test``, on the performance lines of the test list. The

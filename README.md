@@ -127,8 +127,9 @@ the suite.
   or two normal reads ahead of every urgent line. It has not failed: seed 1
   (closed pages) and seed 4 (open pages) kept all 2,410 and 2,419 urgent
   reads within their bounds, at most 183 and 182 cycles from entry, with a
-  least margin of 61 and 54 cycles. Its check that the normal reads were
-  still queued when the urgent read arrived has not run yet.
+  least margin of 61 and 54 cycles. In 2,341 and 2,355 of those reads a
+  normal read of the line was still queued (no read CAS of the line yet)
+  when the urgent read entered.
 - Under the urgent load of `urgent_bound` the data bus is only 19.0% to
   19.8% busy (21.5% to 22.6% before the per-ID read return), although the same three write ports alone keep it 42.4% to 43.9%
   busy against a tFAW limit of 44.4%, and the design refuses about 93% of their
