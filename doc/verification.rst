@@ -1547,17 +1547,15 @@ The results on the current design are listed in the table below.
        rounds, pulled in at most 4 (limit 32)
    * - ``alert_ref_sre_2x``
      - 1
-     - Fail (known issue), before the refresh fix
-     - In each of three rounds the device had taken 3 or 5 REF2x, one of
-       them a replay, at SRE and received one REF in the interval after
-       SRX instead of two extras. In the third round rank 0 also entered
-       self-refresh with an extra still owed from the second
+     - Pass
+     - Three SRE after a replayed REF with 3 or 5 REF2x on the device, two
+       extra REF at SRX + 144 and + 248 cycles after each. Before the
+       refresh fix one REF followed SRX and the device model failed
    * - ``alert_ref_sre_4x``
      - 1
-     - Fail (known issue), before the refresh fix
-     - The device had taken 5 or 9 REF4x, one of them a replay, at SRE and
-       received one or two REF after SRX instead of four extras. A round
-       whose REF fell outside the window got its four extras
+     - Pass
+     - Three such SRE, four extra REF from SRX + 144, 64 cycles apart.
+       Before the refresh fix one or two REF followed SRX
    * - ``reset_in_recovery``
      - 1, 2
      - Pass
@@ -1568,9 +1566,9 @@ With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and
 the device contents, as they must.
 
-The first device model error stops a run, so the figures of
-``alert_ref_sre_2x`` and ``alert_ref_sre_4x`` above were taken with
-``+verilator+error+limit+1000``, which lets every round complete.
+The failures of ``alert_ref_sre_2x`` and ``alert_ref_sre_4x`` before the
+refresh fix were measured with ``+verilator+error+limit+1000``, because the
+first device model error otherwise stops the run.
 
 13. Formal proofs of the read queue
 ===================================

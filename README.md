@@ -108,18 +108,6 @@ the suite.
   ACTs go lowest bank first, so the bank of the first replayed CAS can be
   opened last. Opening them in the order of first use would save up to 3
   cycles in this case.
-- `alert_ref_sre_2x` and `alert_ref_sre_4x`: a REF in the alert window
-  that the device executed is replayed and reaches the device twice, while
-  the controller counts it once toward the REF count of specification
-  section 7.5, as that section states. When the device count at the next
-  SRE calls for extra refreshes and the controller count does not, none
-  are sent. In seed 1 every such entry failed: in 2x mode the device had
-  taken 3 or 5 REF2x (one of them a replay) and received one REF in the
-  refresh interval after SRX instead of two extras, and in 4x mode it had
-  taken 5 or 9 REF4x and received one or two instead of four. An entry
-  whose REF fell outside the window got its four extras. These figures are
-  from the design before the replayed-REF refresh fix, and the two tests
-  have not yet been run on the design with that fix.
 - A read that waits for an older queued read of its line (of any port and
   ID) lends that read its class, and the promoted read is urgent work that
   the L_U term of the urgent bound (specification section 6.4) does not
