@@ -449,6 +449,18 @@ The tests are listed below.
        are counted and printed. The data-bus occupancy of the writes alone
        is at least the floor of section 5.1. The occupancy under the urgent
        load and the share of W beats refused are printed
+   * - ``urgent_promote``
+     - The load of ``urgent_bound`` for eight refresh intervals, except
+       that the line of every urgent read is first read by one or two of
+       ports 0 to 2 in the normal class (IDs 4 to 7). The urgent read
+       follows 2 to 12 cycles after those reads entered their port tables.
+       Closed page policy, open with ``+OPEN_PAGE``
+     - Every urgent read within the bound of specification section 6.4 as
+       the model computes it, in which the promoted normal reads are not
+       counted in ``L_U``. The largest latency with its bound and the least
+       margin are printed. At least one urgent read found a normal read of
+       its line still queued, with no read CAS of the line on the DFI
+       between the entry of the normal read and that of the urgent read
    * - ``rand_bw``
      - Two ranks, random one-line bursts on 96 pages from four ports, two
        reads per write, seeds 1 and 2
@@ -669,6 +681,9 @@ The results of the last run are listed below.
    * - ``rand_bw`` seeds 1 and 2
      - Pass
      - Occupancy 75.2% and 77.6% against 83.9% and 84.6% for the ideal scheduler, 89.6% and 91.7% of it (target 85%)
+   * - ``urgent_promote`` seed 1, closed page policy, and seed 4, open page policy
+     - Pass
+     - All 2,410 and 2,419 urgent reads within their bounds, at most 183 and 182 cycles from entry (bounds 274 and 272 there, with a REF), least margin 61 and 54 cycles. A normal read of the line still queued at the entry of 2,341 and 2,355 of them. The 52 reads of each run with the plain 128-cycle bound took at most 58 and 74 cycles
 
 The performance figures above were measured with ``dv/run_tests.sh``, the
 script behind ``make test``, on the performance lines of the test list. The
@@ -1409,6 +1424,31 @@ The tests are listed in the table below.
      - No device model error (extra REF owed at their deadline after SRX,
        pull-in limit, refresh deadline), no extra REF owed at the end of a
        round, refresh totals as in ``refresh``, one alert per round
+   * - ``alert_ref_sre_2x``, ``alert_ref_sre_4x``
+     - Two ranks in 2x or 4x mode, tREFI 12480 nCK, ``REF.pull_in`` clear,
+       ``ALERT.window`` 12. Random traffic runs on both ranks until a REF,
+       and the first command 2 or 3 cycles later is corrupted. That command
+       goes to the other rank while the refreshed rank runs tRFC, so the
+       device of the refreshed rank has executed the REF and takes its
+       replay as a second one. Traffic then stops. Once the device has
+       counted a number of REF commands since its last SRX that is not a
+       multiple of the mode, while that number less the replays is, both
+       ranks enter self-refresh and are woken 100 to 600 cycles later.
+       Rounds until three such entries (at most 12)
+     - No extra REF owed by the device model one refresh interval after
+       each SRX, by its own check and by a read of its count after tXS, the
+       extras and one interval. At least one such entry, refresh totals as
+       in ``refresh``, one parity error per alert
+   * - ``reset_in_recovery``
+     - Two ranks, open policy, random traffic with 12 bursts open per port,
+       a corrupted RD or WR, then ``rst_ni`` low for 12 cycles from 1 to 90
+       cycles after the alert sample. An APB read of ``ALERT_CNT`` and a
+       write start in the first cycle after reset. After init the pool is
+       written again and 120 random bursts run on every port
+     - ``ALERT_CNT`` still zero when reset falls. The APB read completes in
+       its first access phase and reads zero, no AXI transfer before init,
+       no R or B for a request dropped by the reset, every read after reset
+       returns the model's data
 
 The fatal test drops the transfers that are still open at the end, because
 the controller answers none of them after the stop.
@@ -1505,10 +1545,30 @@ The results on the current design are listed in the table below.
      - Pass
      - 3 recoveries replayed a REF that the device had executed, in 10
        rounds, pulled in at most 4 (limit 32)
+   * - ``alert_ref_sre_2x``
+     - 1
+     - Pass
+     - Three SRE after a replayed REF with 3 or 5 REF2x on the device, two
+       extra REF at SRX + 144 and + 248 cycles after each. Before the
+       refresh fix one REF followed SRX and the device model failed
+   * - ``alert_ref_sre_4x``
+     - 1
+     - Pass
+     - Three such SRE, four extra REF from SRX + 144, 64 cycles apart.
+       Before the refresh fix one or two REF followed SRX
+   * - ``reset_in_recovery``
+     - 1, 2
+     - Pass
+     - Reset 15 and 22 cycles after the alert sample with 48 requests open,
+       262 and 254 reads checked after reset
 
 With ``+ALERT_WINDOW=2`` the device drops commands that the controller does
 not replay, and ``alert_basic`` and ``alert_1600`` fail on the read data and
 the device contents, as they must.
+
+The failures of ``alert_ref_sre_2x`` and ``alert_ref_sre_4x`` before the
+refresh fix were measured with ``+verilator+error+limit+1000``, because the
+first device model error otherwise stops the run.
 
 13. Formal proofs of the read queue
 ===================================
