@@ -17,9 +17,21 @@ export NUM_CORES=${NUM_CORES:-$(nproc)}
 run_unit() {
   local unit=$1 utilization=$2
   shift 2
+
+  # Words with = are flow settings, commas standing for spaces, and the rest
+  # are top parameters
+  local settings=() params=() word
+  for word in "$@"; do
+    if [[ $word == *=* ]]; then
+      settings+=("${word//,/ }")
+    else
+      params+=("$word")
+    fi
+  done
+
   local flow=(make -C "$out" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
     DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit" CORE_UTILIZATION="$utilization"
-    VERILOG_TOP_PARAMS="$*")
+    VERILOG_TOP_PARAMS="${params[*]}" "${settings[@]}")
   mkdir -p "$out/$unit"
 
   "${flow[@]}" synth > "$out/$unit/flow.log" 2>&1 \
