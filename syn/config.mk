@@ -35,3 +35,7 @@ export ABC_AREA           = 1
 
 # Hold repair aims above zero, because the fast corner lands within a few ps
 export HOLD_SLACK_MARGIN   = 20
+
+# Buffer share of the repair steps
+export PRE_CTS_TCL          = $(OPD_ROOT)/syn/repair_budget.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OPD_ROOT)/syn/repair_budget.tcl
