@@ -2027,7 +2027,13 @@ out of the timing of ``make synth``, because the reset net is not yet
 buffered.
 
 Hold repair aims at 20 ps above zero, because the fast-corner hold slack of
-the units otherwise lands within a few picoseconds of zero. Pins keep the
+the units otherwise lands within a few picoseconds of zero. In the larger
+units the clock insertion delay at the fast corner (119 ps in ``opd_regs``,
+205 ps in ``opd_rd_queue``) plus the 50 ps uncertainty exceeds the minimum
+input delay, so hold repair buffers most input-to-register paths.
+The repair in CTS and global route may therefore use buffers up to half the
+instance count of the unit (``syn/repair_budget.tcl``). At the default share
+of 20% it stopped ``opd_regs`` and ``opd_alert_replay`` in CTS. Pins keep the
 default spacing of the flow. At one track apart the router met a metal
 spacing violation between the ``clk_i`` and ``rst_ni`` pins at the die edge.
 
@@ -2058,91 +2064,139 @@ are in the reorder buffers of the ports.
 ----------
 
 The full design is far past 40,000 cells, so ``make pnr`` lays out the units
-of ``opd_top`` one at a time (``syn/pnr_units.txt``). A unit past 40,000 cells runs at a reduced
-size set by a parameter. ``syn/run_pnr.sh`` stops a unit that is still past
-40,000 cells after synthesis, and that unit fails the check.
+of ``opd_top`` one at a time from the list in ``syn/pnr_units.txt``. A line
+of the list gives the unit, its core utilization, its top parameters and any
+flow settings for that unit alone (``NAME=value``, with commas standing for
+spaces). A unit past 40,000 cells runs at a reduced size set by its
+parameters. ``syn/run_pnr.sh`` stops a unit that is still past 40,000 cells
+after synthesis, and that unit fails the check.
 
-The units, their full-size cell counts from ``make synth`` and the size at
-which they are laid out are listed in the table below.
+The units are listed in the table below. The full-size counts come from
+``make synth`` on the design with the per-ID read return (1,145,180 cells in
+all). The layout counts are those of the unit synthesized alone at its layout
+size, before placement.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells at full size
-     - Layout
+     - Layout size
+     - Cells at layout size
      - Core utilization (%)
    * - ``opd_dfi_cmd``
-     - 750
+     - 755
      - full size
+     - 762
      - 10
    * - ``opd_maint``
-     - 2,670
+     - 3,020
      - full size
+     - 3,101
      - 20
    * - ``opd_scrub``
      - 1,069
      - full size
-     - 20
+     - 1,198
+     - 10
    * - ``opd_init_seq``
-     - 1,621
+     - 1,625
      - full size
+     - 1,594
      - 20
    * - ``opd_port_arb``
-     - 4,352
+     - 4,323
      - full size
-     - 1.2
+     - 4,340
+     - 2.5
    * - ``opd_alert_replay``
-     - 9,087
+     - 17,033
      - full size
+     - 16,298
      - 20
    * - ``opd_regs``
-     - 10,275
+     - 10,447
      - full size
-     - 20
-   * - ``opd_rd_queue``
-     - 240,363
-     - ``Depth`` 16
+     - 10,353
      - 20
    * - ``opd_bank_timing``
-     - 54,838
+     - 54,370
      - ``Ranks`` 1
+     - 29,401
      - 30
    * - ``opd_wr_path``
-     - 24,218
+     - 24,146
      - full size
+     - 24,823
      - 10
    * - ``opd_rd_path``
-     - 27,703
+     - 34,982
      - full size
+     - 34,924
      - 10
-   * - ``opd_axi_port``
-     - 37,253
-     - full size, one of four identical instances
-     - 15
+   * - ``opd_axi_rd_split``
+     - 25,422
+     - full size
+     - 24,690
+     - 20
+   * - ``opd_axi_wr_split``
+     - 23,664
+     - full size
+     - 23,709
+     - 20
+   * - ``opd_rob``
+     - 52,830
+     - ``RobEntries`` 32, ``Bursts`` 8
+     - 19,222
+     - 20
+   * - ``opd_rd_queue``
+     - part of ``opd_cmd_queue``
+     - ``Depth`` 8
+     - 26,812
+     - 20
    * - ``opd_wr_queue``
-     - 287,571
-     - full size, no size parameter
+     - part of ``opd_cmd_queue``
+     - ``Depth`` 8
+     - 33,886
+     - 20
+   * - ``opd_cmd_queue``
+     - 521,139
+     - ``RdqEntries`` 9, ``WrqEntries`` 2
+     - 44,933
      - 20
    * - ``opd_scheduler``
-     - 65,413
-     - full size
+     - 64,999
+     - full size, no size parameter
+     - 64,999
      - 20
 
-The port arbiter has 4,251 pins, so its die is sized for the pins and not
-for its cells. The read queue at 16 entries has not been synthesized yet,
-so it is not known whether that size is below 40,000 cells. The depth of the write queue is the package constant
-``WrqDepth``, so it is stopped after synthesis until a parameter is added.
-The scheduler has a ``Ranks`` parameter (section 2.1) but is still laid out
-at full size, so it is stopped as well. The logic of ``opd_cmd_queue``
-outside its two queues (3,676 cells) is not laid out on its own, because the
-queue module passes no depth to its queues.
+The four ports are identical apart from ``PortIdx``, so port 0 stands for
+all of them, and its front end is laid out as its three sub-units. Their full
+sizes are the counts of port 0. The reorder buffer keeps its 32 line slots,
+which sit in register-file macros, and is reduced to 8 burst records. At 16
+slots the slot data falls below the macro threshold of the RAM wrapper and is
+built from flops, which gives 73,073 cells.
 
-The results of the last ``make pnr`` run are given in the table below.
-Instances include the tap, fill and hold-repair cells of the layout. Slack is
-in ps, and a unit passes with every net routed, no violation left by the
-router and no negative slack. Units that are not in the table have no
-result.
+The read queue is 26,812 cells at 8 entries, 38,030 at 12 and 50,144 at 16,
+and the write queue is 33,886 cells at 8 entries and 49,513 at 12. The queues
+are laid out alone at 8 entries. The read queue has no urgent reserve of its
+own, so it runs at 8 entries although ``opd_top`` takes at least 9
+(section 2.1). The command queue at the smallest sizes that ``opd_top``
+accepts is 44,933 cells, so its logic outside the two queues is not laid out.
+The scheduler is sized by the 32 banks of two ranks and has no size parameter,
+so it is not laid out either. The 70 cells of ``opd_top`` outside its units
+are not laid out.
+
+The port arbiter has 4,338 pins. At 3.5% utilization its pins filled 88% of
+the pin positions on M4 and M5, and global placement was still iterating on
+routing overflow after 30 minutes. It is placed on a 2.5% core with pins on
+M4 to M7 and without routability-driven global placement.
+
+The results of the last ``make pnr`` run are given in the table below. One
+run laid out the units into one folder, and the units that failed were
+started again there through ``PNR_UNITS``. Instances include the tap, fill
+and buffer cells of the layout. Slack is in ps, and a unit passes with every
+net routed, no violation left by the router and no negative slack.
 
 .. list-table::
    :header-rows: 1
@@ -2155,33 +2209,97 @@ result.
      - Hold BC
      - Result
    * - ``opd_dfi_cmd``
-     - 5,611
-     - 1370.4
-     - 27.2
-     - 1699.8
-     - 15.8
-     - pass, with pins one track apart
+     - 5,521
+     - 1368.9
+     - 25.0
+     - 1697.2
+     - 18.5
+     - pass
    * - ``opd_maint``
-     - 10,625
-     - 1255.9
-     - 33.5
-     - 1632.1
-     - 14.3
+     - 11,673
+     - 1218.2
+     - 46.1
+     - 1629.1
+     - 15.6
      - pass
    * - ``opd_scrub``
-     - 7,610
-     - 1342.9
-     - 26.7
-     - 1680.5
-     - 16.5
+     - 7,583
+     - 1312.8
+     - 27.5
+     - 1680.9
+     - 15.5
      - pass
    * - ``opd_init_seq``
-     - 6,765
-     - 1030.9
-     - 27.1
-     - 1256.1
-     - 17.7
+     - 6,684
+     - 1028.6
+     - 35.6
+     - 1254.5
+     - 16.8
      - pass
+
+The units without a result are listed in the table below with the last step
+they reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Last step
+     - Reason
+   * - ``opd_port_arb``
+     - detailed routing
+     - Placement and CTS met setup, and hold needed 81 buffers. The router
+       reached 20% of its first pass in 16 minutes at 6.7 GB, still
+       growing, and was stopped to protect the shared machine.
+   * - ``opd_alert_replay``
+     - global route
+     - CTS met setup and repaired hold with 4,119 buffers. Still running
+       when this table was written.
+   * - ``opd_regs``
+     - detailed routing
+     - CTS met setup and repaired hold with 2,935 buffers. The router was in
+       its first pass when this table was written.
+   * - ``opd_bank_timing``
+     - detailed routing
+     - CTS met setup and repaired hold with 2,948 buffers. The router was
+       preparing pin access when this table was written.
+   * - ``opd_rd_queue``
+     - detailed routing
+     - CTS met setup and repaired hold with 1,578 buffers. The router was
+       preparing pin access when this table was written.
+   * - ``opd_rd_path``
+     - placement
+     - Still running when this table was written, with the former buffer
+       share of 20%. At 10% utilization its die is 281 um wide, wider than
+       that of ``opd_wr_path``.
+   * - ``opd_wr_path``
+     - CTS
+     - Hold repair stopped at the buffer share of 20% with -226.7 ps at the
+       fast corner after 6,566 buffers, on 4,258 failing endpoints. The run
+       predates the larger share. At 10% utilization the die is 238 um wide
+       and the clock tree has five to six levels.
+   * - ``opd_axi_rd_split``
+     - CTS
+     - Setup fails at WC on ``rd_line_o`` (-414.0 ps before CTS repair,
+       -123.0 ps on 16 endpoints after it). The path runs from the read pointer of the
+       normal FIFO (``u_normal_fifo.rptr_q``) through about 45 gates to the
+       port. Hold was repaired with 5,810 buffers, and the run was stopped at
+       the end of CTS.
+   * - ``opd_axi_wr_split``
+     - floorplan
+     - Not finished in the time of the run.
+   * - ``opd_rob``, ``opd_wr_queue``
+     - none
+     - Not run in the time available. Their cell counts come from a
+       synthesis of the unit alone.
+   * - ``opd_cmd_queue``
+     - none
+     - Not run. At the sizes of the list it is 44,933 cells in a synthesis
+       of the unit alone, so ``syn/run_pnr.sh`` stops it.
+   * - ``opd_scheduler``
+     - none
+     - Not run. It is 64,999 cells at full size, so ``syn/run_pnr.sh`` stops
+       it.
 
 8.4 Netlist checks
 ------------------

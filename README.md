@@ -83,7 +83,7 @@ Every figure below comes from the target named beside it.
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). Directed rows D01 to D03 killed when run alone (`mutants/run_one.sh`) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 55 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and other builds shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 14 units pass, the rest have no result (see known issues) | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 17 units pass, `opd_axi_rd_split` fails setup after CTS, the rest have no result (see known issues) | `make pnr` |
 | Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile stops at the 8 GB limit (see known issues) | `make netlist` |
 
 ## Known issues
@@ -158,25 +158,28 @@ the suite.
   compare (13,719 endpoints in the command queue, -896.1 ps), with 742 to
   1,106 more in each port's read split and reorder buffer (-371.9 to
   -573.7 ps). The insertion-cycle compare needs its own register stage.
-- `make pnr` fails. The full design has 882,357 cells in `make synth`, so
-  the units are laid out one at a time from the one configuration and SDC.
-  A unit past 40,000 cells runs at a reduced size set by a parameter: the
-  read queue at 16 entries (240,363 cells at 64, and 16 entries may still be
-  past the limit) and the timing checker at one rank (54,838 cells at two).
-  The write queue (287,571 cells) has no size parameter. The scheduler
-  (65,413 cells) has a `Ranks` parameter but is still listed at full size.
-  The flow stops both after synthesis and they fail. The
-  3,676 cells of `opd_cmd_queue` outside its two queues are not laid out. In
+- `make pnr` fails. The full design has 1,145,180 cells in `make synth`, so
+  the units are laid out one at a time from the one configuration and SDC,
+  the larger ones at reduced sizes (Microarchitecture, section 8.3). The
+  port front end is laid out as its read split, write split and reorder
+  buffer, the reorder buffer with 8 burst records and the two queues with 8
+  entries each. The scheduler (64,999 cells, no size parameter) and the
+  command queue (44,933 cells at the smallest sizes that `opd_top`
+  accepts) stay past 40,000 cells, so `syn/run_pnr.sh` stops them. The
+  logic of the scheduler, of the command queue outside its two queues and
+  the 70 cells of `opd_top` itself is therefore not laid out. In
   the last run `opd_dfi_cmd`, `opd_maint`, `opd_scrub` and `opd_init_seq`
-  passed (table in Microarchitecture, section 8.3), `opd_dfi_cmd` still
-  with pins one track apart. The first attempt at `opd_maint` was stopped
-  after 28 router iterations on one spacing violation between the `clk_i`
-  and `rst_ni` pins, and the first attempt at `opd_scrub` found too few pin
-  positions at 20% utilization. Both passed when started again with the
-  default pin spacing, through the unit step of `syn/run_pnr.sh` run beside
-  `make pnr` in the same folder. `opd_port_arb` was still routing when the run was
-  stopped, and the remaining units were not reached, so they have no
-  result.
+  passed (table in Microarchitecture, section 8.3).
+  `opd_axi_rd_split` fails setup at WC by 123.0 ps after CTS on its
+  `rd_line_o` outputs, on a path of about 45 gates from its FIFO read
+  pointer, and was stopped there. `opd_wr_path` stopped in CTS on hold repair (-226.7 ps after
+  6,566 buffers at the former buffer share of 20%). The router on
+  `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB and
+  was stopped. `opd_regs`, `opd_alert_replay`, `opd_bank_timing` and
+  `opd_rd_queue` met setup and hold in CTS and were still routing when this
+  list was written, and `opd_rd_path` was still being placed.
+  `opd_axi_wr_split`, `opd_rob` and `opd_wr_queue` were not run in the time
+  available. These units have no result.
 - `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
   testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
   `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
