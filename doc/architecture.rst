@@ -2194,7 +2194,12 @@ M4 to M7 and without routability-driven global placement.
 
 The results of the last ``make pnr`` run are given in the table below. One
 run laid out the units into one folder, and the units that failed were
-started again there through ``PNR_UNITS``. Instances include the tap, fill
+started again there through ``PNR_UNITS``. Every unit of this run was
+synthesized from the RTL as it stood before the size parameters were added.
+Since then ``opd_alert_replay`` (the shorter alert recovery), the rank
+sequencer of ``opd_maint``, ``opd_port_arb``, ``opd_axi_rd_split`` (the
+registered read offer), ``opd_rob`` and ``opd_scheduler`` have changed, so
+their figures below and in the unit table do not cover the current RTL. Instances include the tap, fill
 and buffer cells of the layout. Slack is in ps, and a unit passes with every
 net routed, no violation left by the router and no negative slack.
 

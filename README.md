@@ -179,7 +179,10 @@ the suite.
   `opd_rd_queue` met setup and hold in CTS and were still routing when this
   list was written, and `opd_rd_path` was still being placed.
   `opd_axi_wr_split`, `opd_rob` and `opd_wr_queue` were not run in the time
-  available. These units have no result.
+  available. These units have no result. The run used the RTL from before
+  the size parameters, and `opd_alert_replay`, `opd_maint`,
+  `opd_port_arb`, `opd_axi_rd_split`, `opd_rob` and `opd_scheduler` have
+  changed since, the read split on the path that failed.
 - `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
   testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
   `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
