@@ -2166,8 +2166,8 @@ size, before placement.
      - 20
    * - ``opd_scheduler``
      - 64,999
-     - full size, no size parameter
-     - 64,999
+     - ``Ranks`` 1
+     - 26,504
      - 20
 
 The four ports are identical apart from ``PortIdx``, so port 0 stands for
@@ -2183,8 +2183,8 @@ are laid out alone at 8 entries. The read queue has no urgent reserve of its
 own, so it runs at 8 entries although ``opd_top`` takes at least 9
 (section 2.1). The command queue at the smallest sizes that ``opd_top``
 accepts is 44,933 cells, so its logic outside the two queues is not laid out.
-The scheduler is sized by the 32 banks of two ranks and has no size parameter,
-so it is not laid out either. The 70 cells of ``opd_top`` outside its units
+The scheduler, like the timing checker, is laid out with one rank
+(section 2.1). The 70 cells of ``opd_top`` outside its units
 are not laid out.
 
 The port arbiter has 4,338 pins. At 3.5% utilization its pins filled 88% of
@@ -2199,7 +2199,8 @@ synthesized from the RTL as it stood before the size parameters were added.
 Since then ``opd_alert_replay`` (the shorter alert recovery), the rank
 sequencer of ``opd_maint``, ``opd_port_arb``, ``opd_axi_rd_split`` (the
 registered read offer), ``opd_rob`` and ``opd_scheduler`` have changed, so
-their figures below and in the unit table do not cover the current RTL. Instances include the tap, fill
+their figures below and in the unit table do not cover the current RTL.
+Instances include the tap, fill
 and buffer cells of the layout. Slack is in ps, and a unit passes with every
 net routed, no violation left by the router and no negative slack.
 
@@ -2273,7 +2274,7 @@ they reached.
      - CTS met setup and repaired hold with 1,578 buffers. The router was
        preparing pin access when this table was written.
    * - ``opd_rd_path``
-     - placement
+     - CTS
      - Still running when this table was written, with the former buffer
        share of 20%. At 10% utilization its die is 281 um wide, wider than
        that of ``opd_wr_path``.
@@ -2293,7 +2294,7 @@ they reached.
    * - ``opd_axi_wr_split``
      - floorplan
      - Not finished in the time of the run.
-   * - ``opd_rob``, ``opd_wr_queue``
+   * - ``opd_rob``, ``opd_wr_queue``, ``opd_scheduler``
      - none
      - Not run in the time available. Their cell counts come from a
        synthesis of the unit alone.
@@ -2301,10 +2302,6 @@ they reached.
      - none
      - Not run. At the sizes of the list it is 44,933 cells in a synthesis
        of the unit alone, so ``syn/run_pnr.sh`` stops it.
-   * - ``opd_scheduler``
-     - none
-     - Not run. It is 64,999 cells at full size, so ``syn/run_pnr.sh`` stops
-       it.
 
 8.4 Netlist checks
 ------------------

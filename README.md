@@ -163,26 +163,27 @@ the suite.
   the larger ones at reduced sizes (Microarchitecture, section 8.3). The
   port front end is laid out as its read split, write split and reorder
   buffer, the reorder buffer with 8 burst records and the two queues with 8
-  entries each. The scheduler (64,999 cells, no size parameter) and the
-  command queue (44,933 cells at the smallest sizes that `opd_top`
-  accepts) stay past 40,000 cells, so `syn/run_pnr.sh` stops them. The
-  logic of the scheduler, of the command queue outside its two queues and
-  the 70 cells of `opd_top` itself is therefore not laid out. In
+  entries each, and the scheduler with one rank. The command queue stays
+  past 40,000 cells at the smallest sizes that `opd_top` accepts (44,933
+  cells), so `syn/run_pnr.sh` stops it, and its logic outside the two
+  queues is not laid out, nor are the 70 cells of `opd_top` itself. In
   the last run `opd_dfi_cmd`, `opd_maint`, `opd_scrub` and `opd_init_seq`
   passed (table in Microarchitecture, section 8.3).
   `opd_axi_rd_split` fails setup at WC by 123.0 ps after CTS on its
   `rd_line_o` outputs, on a path of about 45 gates from its FIFO read
-  pointer, and was stopped there. `opd_wr_path` stopped in CTS on hold repair (-226.7 ps after
-  6,566 buffers at the former buffer share of 20%). The router on
+  pointer, and was stopped there. `opd_wr_path` stopped in CTS on hold
+  repair (-226.7 ps after 6,566 buffers at the former buffer share of
+  20%). The router on
   `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB and
   was stopped. `opd_regs`, `opd_alert_replay`, `opd_bank_timing` and
   `opd_rd_queue` met setup and hold in CTS and were still routing when this
-  list was written, and `opd_rd_path` was still being placed.
-  `opd_axi_wr_split`, `opd_rob` and `opd_wr_queue` were not run in the time
+  list was written, and `opd_rd_path` was in CTS. `opd_axi_wr_split`,
+  `opd_rob`, `opd_wr_queue` and `opd_scheduler` were not run in the time
   available. These units have no result. The run used the RTL from before
   the size parameters, and `opd_alert_replay`, `opd_maint`,
   `opd_port_arb`, `opd_axi_rd_split`, `opd_rob` and `opd_scheduler` have
-  changed since, the read split on the path that failed.
+  changed since. The change to the read split registers its read offer,
+  which is on the path that failed.
 - `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
   testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
   `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
