@@ -2184,8 +2184,8 @@ own, so it runs at 8 entries although ``opd_top`` takes at least 9
 (section 2.1). The command queue at the smallest sizes that ``opd_top``
 accepts is 44,933 cells, so its logic outside the two queues is not laid out.
 The scheduler, like the timing checker, is laid out with one rank
-(section 2.1). The 70 cells of ``opd_top`` outside its units
-are not laid out.
+(section 2.1). The 70 cells of ``opd_top`` outside its units are not laid
+out.
 
 The port arbiter has 4,338 pins. At 3.5% utilization its pins filled 88% of
 the pin positions on M4 and M5, and global placement was still iterating on
@@ -2199,8 +2199,8 @@ synthesized from the RTL as it stood before the size parameters were added.
 Since then ``opd_alert_replay`` (the shorter alert recovery), the rank
 sequencer of ``opd_maint``, ``opd_port_arb``, ``opd_axi_rd_split`` (the
 registered read offer), ``opd_rob`` and ``opd_scheduler`` have changed, so
-their figures below and in the unit table do not cover the current RTL.
-Instances include the tap, fill
+their results below, and their counts in the unit table other than that of
+the scheduler, do not cover the current RTL. Instances include the tap, fill
 and buffer cells of the layout. Slack is in ps, and a unit passes with every
 net routed, no violation left by the router and no negative slack.
 
