@@ -2275,10 +2275,11 @@ they reached.
        preparing pin access when this table was written.
    * - ``opd_rd_path``
      - CTS
-     - Still in hold repair when this table was written, with the former
-       buffer share of 20%, at -441.6 ps on the write-data pins of the
-       register-file macros of ``u_hold_buf`` after 2,112 buffers. At 10%
-       utilization its die is 281 um wide.
+     - Hold repair stopped at the buffer share of 20% with -350.7 ps at the
+       fast corner after 10,004 buffers. The worst endpoints at the start
+       were the write-data pins of the register-file macros of
+       ``u_hold_buf`` (-441.6 ps). The run predates the larger share. At 10%
+       utilization the die is 281 um wide.
    * - ``opd_wr_path``
      - CTS
      - Hold repair stopped at the buffer share of 20% with -226.7 ps at the

@@ -171,15 +171,14 @@ the suite.
   passed (table in Microarchitecture, section 8.3).
   `opd_axi_rd_split` fails setup at WC by 123.0 ps after CTS on its
   `rd_line_o` outputs, on a path of about 45 gates from its FIFO read
-  pointer, and was stopped there. `opd_wr_path` stopped in CTS on hold
-  repair (-226.7 ps after 6,566 buffers at the former buffer share of
-  20%). The router on
+  pointer, and was stopped there. `opd_wr_path` and `opd_rd_path` stopped
+  in CTS on hold repair at the former buffer share of 20% (-226.7 ps after
+  6,566 buffers and -350.7 ps after 10,004 buffers). The router on
   `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB and
   was stopped. `opd_regs`, `opd_alert_replay`, `opd_bank_timing` and
   `opd_rd_queue` met setup and hold in CTS and were still routing when this
-  list was written, and `opd_rd_path` was in CTS. `opd_axi_wr_split`,
-  `opd_rob`, `opd_wr_queue` and `opd_scheduler` were not run in the time
-  available. These units have no result. The run used the RTL from before
+  list was written. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
+  `opd_scheduler` were not run in the time available. These units have no result. The run used the RTL from before
   the size parameters, and `opd_alert_replay`, `opd_maint`,
   `opd_port_arb`, `opd_axi_rd_split`, `opd_rob` and `opd_scheduler` have
   changed since. The change to the read split registers its read offer,
