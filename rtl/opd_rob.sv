@@ -69,6 +69,15 @@ module opd_rob
   localparam int unsigned WordsPerHalf = BurstLen / 2;
   localparam int unsigned WrapMaskW = 9;
 
+  // Lines held filled before a burst with unsplit lines may start on R. A
+  // smaller ROB lowers it, because a normal burst can hold only the slots
+  // outside the urgent reserve, and the bursts of the two split cursors must
+  // not fill the ROB while both are below it.
+  localparam int unsigned HalfSlots = (RobEntries + 1) / 2;
+  localparam int unsigned NormalSlots = RobEntries - RobUrgentRsv;
+  localparam int unsigned StartCap = (HalfSlots < NormalSlots) ? HalfSlots : NormalSlots;
+  localparam int unsigned StartLines = (LongStart < StartCap) ? LongStart : StartCap;
+
   typedef struct packed {
     logic [AxiIdW-1:0]    id;
     logic [PageW-1:0]     addr;
@@ -139,7 +148,7 @@ module opd_rob
   // A long burst may start with part of its lines
   for (genvar b = 0; b < Bursts; b++) begin : g_complete
     assign complete[b] = (filled_cnt_q[b] == held_q[b]) &&
-                         (split_done_i[b] || (held_q[b] >= CountW'(LongStart)));
+                         (split_done_i[b] || (held_q[b] >= CountW'(StartLines)));
   end
 
   // ===========================================================================
@@ -292,7 +301,7 @@ module opd_rob
                     !free_q[rret_next_i.slot] &&
                     ((filled_cnt_q[early_burst] + 1'b1 +
                       CountW'(rret_hit && (rret_burst == early_burst))) == held_q[early_burst]) &&
-                    (split_done_i[early_burst] || (held_q[early_burst] >= CountW'(LongStart))) &&
+                    (split_done_i[early_burst] || (held_q[early_burst] >= CountW'(StartLines))) &&
                     id_valid_i[tid_q[early_burst]] &&
                     (r_head_i[tid_q[early_burst]] == early_burst);
 
@@ -875,13 +884,42 @@ module opd_rob
 
   a_load_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load |-> complete[load_burst] || (held_q[load_burst] >= CountW'(LongStart)) ||
+    load |-> complete[load_burst] || (held_q[load_burst] >= CountW'(StartLines)) ||
              (early_ok && (load_burst == early_burst)));
 
   // No burst lost: a finished burst gives back every slot it held
   a_done_no_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_done |-> held_q[cur_q] == CountW'(!cur_rec_q.decerr));
+
+  // With R idle and no burst able to start, a split cursor must still get a
+  // slot. Only the two cursors hold unsplit bursts, and a normal line needs
+  // more free slots than the urgent reserve.
+  logic [CountW-1:0] short_held;
+  logic [CountW-1:0] short_bursts;
+  logic              start_any;
+
+  always_comb begin
+    short_held   = '0;
+    short_bursts = '0;
+    start_any    = 1'b0;
+    for (int b = 0; b < Bursts; b++) begin
+      if (held_q[b] != '0) begin
+        if (split_done_i[b] || (held_q[b] >= CountW'(StartLines))) begin
+          start_any = 1'b1;
+        end else begin
+          short_held   = short_held + held_q[b];
+          short_bursts = short_bursts + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_start_reachable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !cur_valid_q && !start_any && (short_held != '0) |->
+      (free_cnt_q > CountW'(RobUrgentRsv)) ||
+      ((free_cnt_q != '0) && (short_bursts >= CountW'(2))));
 
   // Beats of a burst are contiguous
   a_burst_contiguous :
