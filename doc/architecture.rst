@@ -117,8 +117,11 @@ The smallest values are one above the urgent reserves of eight read queue
 entries, four ROB slots and four read bursts. Only the defaults and the
 reduced set of the testbench (16 for each parameter) are simulated. The
 reduced set passes ``smoke``, ``idle_latency``, ``urgent_bound`` and
-``urgent_stream`` but stops with reads outstanding in ``rand_1port``,
-``rand_4port`` and ``rand_ids``, so it is not yet fit for random traffic. The
+``urgent_stream``. It stopped with reads outstanding in ``rand_1port``,
+``rand_4port`` and ``rand_ids``, because a long normal burst could not
+reach the ROB start threshold at 16 slots. The threshold now follows
+``RobEntries`` (section 7.4), but those three tests have not yet been rerun
+at the reduced set, so it is not yet known to be fit for random traffic. The
 scheduler, the timing checker and the alert history are sized by the 32 banks
 of two ranks and by the history depth, not by the queues, and keep their full
 size in ``opd_top``.
@@ -1540,7 +1543,7 @@ The sizes below are fixed in ``opd_pkg``.
    * - ``LongStart``
      - 16
      - Lines a burst must hold filled before it starts on R while lines of
-       it are still unsplit
+       it are still unsplit, lowered at a reduced ``RobEntries`` (section 7.4)
 
 A burst is outstanding from its AR handshake to its last R beat, and an ID
 is outstanding while it has an outstanding burst. A burst does not enter the
@@ -1720,9 +1723,16 @@ allocation pointer becomes a free vector with a priority encoder, and a slot
 is freed when its last beat leaves.
 
 A burst is complete when ``filled`` equals ``held`` and either
-``split_done`` is set or ``held`` is at least ``LongStart``. The second case
-lets a long burst start before all of its lines have slots. A burst of more
-than 28 normal lines needs it, because it can never hold all its lines. An
+``split_done`` is set or ``held`` is at least the start threshold. The
+second case lets a long burst start before all of its lines have slots. A
+burst of more than 28 normal lines needs it, because it can never hold all
+its lines. The threshold is ``LongStart`` at the default size. A smaller
+``RobEntries`` lowers it to the smaller of half the slots, rounded up, and
+the slots outside the urgent reserve (8 at 16 slots). Above that value a
+normal burst could never reach the threshold, and the bursts of the urgent
+and normal cursors could hold every slot while both are below it. In either
+case R stays idle and the port stops. The assertion ``a_start_reachable``
+fires when R is idle, no burst can start and no cursor can take a slot. An
 ID is ready when the burst at its ``r_head`` is complete and not on R. The
 beats of one burst are sent without a burst of another ID between them.
 
@@ -1860,8 +1870,8 @@ straddle a reset.
 During alert recovery the ROB is unchanged. ``opd_rd_path`` drops a line
 whose CAS was lost before it reaches ``rret``, and its replay returns it with
 the same tag later. The slot stays allocated and unfilled in the meantime, so
-the burst is not complete and does not start on R. A burst of more than
-``LongStart`` lines that is already on R can stall R while one of its lines
+the burst is not complete and does not start on R. A burst that started
+on R with lines still unsplit can stall R while one of its lines
 is replayed. Its beats stay contiguous and R resumes with the replayed line.
 A line that reaches ``rret`` is never lost later, because the read return
 hold releases it only after no alert can mark its CAS (section 6.4).

@@ -257,8 +257,9 @@ document.
 
 The plan for per-ID read return (architecture section 7) was reviewed in the
 same way before its RTL was written. The findings are listed in the table
-below. The rows are named I1 to I11, because P1 to P3 are used above. Row
-I11 was found later, by a failing top-level test.
+below. The rows are named I1 to I13, because P1 to P3 are used above. Row
+I11 was found later by a failing top-level test, and row I13 by the
+testbench built at reduced sizes.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +372,21 @@ I11 was found later, by a failing top-level test.
        lent lines of the channel (specification section 6.4), which adds
        nothing at the load of acceptance B
      - ``rand_ids``, ``urgent_bound``
+   * - I13
+     - With 16 ROB slots a normal burst of more than 12 lines holds the 12
+       slots outside the urgent reserve and never reaches the 16 filled
+       lines it needs to start on R. R stays idle and the port stops
+       (``rand_1port`` seed 1 at the reduced sizes, 8 reads never
+       completed). Two partly split bursts below the threshold can fill
+       the ROB the same way whenever the threshold exceeds half the slots
+     - High
+     - The start threshold is the smaller of ``LongStart``, half the slots
+       rounded up and the slots outside the urgent reserve, which leaves
+       the default size unchanged. The assertion ``a_start_reachable`` in
+       ``opd_rob`` fires when R is idle, no burst can start and no cursor
+       can take a slot
+     - ``a_start_reachable``. ``rand_1port``, ``rand_4port`` and
+       ``rand_ids`` with ``TB_SIZES=small`` are not yet rerun
 
 6. Findings on alert recovery
 =============================
