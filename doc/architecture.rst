@@ -115,16 +115,12 @@ The parameters are listed in the table below.
 
 The smallest values are one above the urgent reserves of eight read queue
 entries, four ROB slots and four read bursts. Only the defaults and the
-reduced set of the testbench (16 for each parameter) are simulated. The
-reduced set passes ``smoke``, ``idle_latency``, ``urgent_bound`` and
-``urgent_stream``. It stopped with reads outstanding in ``rand_1port``,
-``rand_4port`` and ``rand_ids``, because a long normal burst could not
-reach the ROB start threshold at 16 slots. The threshold now follows
-``RobEntries`` (section 7.4), but those three tests have not yet been rerun
-at the reduced set, so it is not yet known to be fit for random traffic. The
-scheduler, the timing checker and the alert history are sized by the 32 banks
-of two ranks and by the history depth, not by the queues, and keep their full
-size in ``opd_top``.
+reduced set of the testbench (16 for each parameter) are simulated. Random
+tests stopped at the reduced set with reads outstanding until the ROB start
+threshold was made to follow ``RobEntries`` (section 7.4). The scheduler,
+the timing checker and the alert history are sized by the 32 banks of two
+ranks and by the history depth, not by the queues, and keep their full size
+in ``opd_top``.
 
 ``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
 from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
@@ -136,6 +132,28 @@ timing checker has a ``Ranks`` parameter of the same kind.
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
 never reaches the reset value of 48.
+
+The reduced-set runs of ``TB_SIZES=small dv/run_tests.sh`` are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Result
+   * - ``smoke``, ``idle_latency``, ``alert_basic``, ``reset_mid``
+     - 1
+     - Pass
+   * - ``urgent_bound``, ``urgent_stream``, ``urgent_qos``
+     - 1
+     - Pass
+   * - ``rand_1port``, ``rand_ids``
+     - 1
+     - Pass
+   * - ``rand_4port``
+     - 1 to 4
+     - Pass
 
 3. Pipeline
 ===========

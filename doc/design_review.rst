@@ -385,8 +385,8 @@ testbench built at reduced sizes.
        the default size unchanged. The assertion ``a_start_reachable`` in
        ``opd_rob`` fires when R is idle, no burst can start and no cursor
        can take a slot
-     - ``a_start_reachable``. ``rand_1port``, ``rand_4port`` and
-       ``rand_ids`` with ``TB_SIZES=small`` are not yet rerun
+     - ``a_start_reachable``, and ``rand_1port``, ``rand_4port`` and
+       ``rand_ids`` with ``TB_SIZES=small``
 
 6. Findings on alert recovery
 =============================
