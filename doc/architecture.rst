@@ -115,13 +115,12 @@ The parameters are listed in the table below.
 
 The smallest values are one above the urgent reserves of eight read queue
 entries, four ROB slots and four read bursts. Only the defaults and the
-reduced set of the testbench (16 for each parameter) are simulated. The
-reduced set passes ``smoke``, ``idle_latency``, ``urgent_bound`` and
-``urgent_stream`` but stops with reads outstanding in ``rand_1port``,
-``rand_4port`` and ``rand_ids``, so it is not yet fit for random traffic. The
-scheduler, the timing checker and the alert history are sized by the 32 banks
-of two ranks and by the history depth, not by the queues, and keep their full
-size in ``opd_top``.
+reduced set of the testbench (16 for each parameter) are simulated. Random
+tests stopped at the reduced set with reads outstanding until the ROB start
+threshold was made to follow ``RobEntries`` (section 7.4). The scheduler,
+the timing checker and the alert history are sized by the 32 banks of two
+ranks and by the history depth, not by the queues, and keep their full size
+in ``opd_top``.
 
 ``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
 from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
@@ -133,6 +132,28 @@ timing checker has a ``Ranks`` parameter of the same kind.
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
 never reaches the reset value of 48.
+
+The reduced-set runs of ``TB_SIZES=small dv/run_tests.sh`` are listed in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Result
+   * - ``smoke``, ``idle_latency``, ``alert_basic``, ``reset_mid``
+     - 1
+     - Pass
+   * - ``urgent_bound``, ``urgent_stream``, ``urgent_qos``
+     - 1
+     - Pass
+   * - ``rand_1port``, ``rand_ids``
+     - 1
+     - Pass
+   * - ``rand_4port``
+     - 1 to 4
+     - Pass
 
 3. Pipeline
 ===========
@@ -1540,7 +1561,7 @@ The sizes below are fixed in ``opd_pkg``.
    * - ``LongStart``
      - 16
      - Lines a burst must hold filled before it starts on R while lines of
-       it are still unsplit
+       it are still unsplit, lowered at a reduced ``RobEntries`` (section 7.4)
 
 A burst is outstanding from its AR handshake to its last R beat, and an ID
 is outstanding while it has an outstanding burst. A burst does not enter the
@@ -1720,9 +1741,16 @@ allocation pointer becomes a free vector with a priority encoder, and a slot
 is freed when its last beat leaves.
 
 A burst is complete when ``filled`` equals ``held`` and either
-``split_done`` is set or ``held`` is at least ``LongStart``. The second case
-lets a long burst start before all of its lines have slots. A burst of more
-than 28 normal lines needs it, because it can never hold all its lines. An
+``split_done`` is set or ``held`` is at least the start threshold. The
+second case lets a long burst start before all of its lines have slots. A
+burst of more than 28 normal lines needs it, because it can never hold all
+its lines. The threshold is ``LongStart`` at the default size. A smaller
+``RobEntries`` lowers it to the smaller of half the slots, rounded up, and
+the slots outside the urgent reserve (8 at 16 slots). Above that value a
+normal burst could never reach the threshold, and the bursts of the urgent
+and normal cursors could hold every slot while both are below it. In either
+case R stays idle and the port stops. The assertion ``a_start_reachable``
+fires when R is idle, no burst can start and no cursor can take a slot. An
 ID is ready when the burst at its ``r_head`` is complete and not on R. The
 beats of one burst are sent without a burst of another ID between them.
 
@@ -1860,8 +1888,8 @@ straddle a reset.
 During alert recovery the ROB is unchanged. ``opd_rd_path`` drops a line
 whose CAS was lost before it reaches ``rret``, and its replay returns it with
 the same tag later. The slot stays allocated and unfilled in the meantime, so
-the burst is not complete and does not start on R. A burst of more than
-``LongStart`` lines that is already on R can stall R while one of its lines
+the burst is not complete and does not start on R. A burst that started
+on R with lines still unsplit can stall R while one of its lines
 is replayed. Its beats stay contiguous and R resumes with the replayed line.
 A line that reaches ``rret`` is never lost later, because the read return
 hold releases it only after no alert can mark its CAS (section 6.4).
