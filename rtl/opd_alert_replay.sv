@@ -361,6 +361,7 @@ module opd_alert_replay
   logic                          scan_cas_late;
   logic [NumBanks-1:0]           need_q;
   logic [NumBanks-1:0][RowW-1:0] need_row_q;
+  logic [NumBanks-1:0]           mc_closed;
   logic [NumBanks-1:0]           seen_mc;
   logic [NumBanks-1:0]           seen_act;
   logic [   BankW-1:0]           scan_mc_bank;
@@ -382,20 +383,23 @@ module opd_alert_replay
     scan_act_bank = bank_index(hist_bundle.act.daddr);
     scan_cas_bank = bank_index(hist_bundle.cas.daddr);
 
-    seen_mc = seen_q;
+    // Banks that the scanned maintenance command closes
+    mc_closed = '0;
     if (scan_valid_q) begin
       unique case (hist_bundle.mc.cmd)
-        McPre:   seen_mc[scan_mc_bank] = 1'b1;
+        McPre:   mc_closed[scan_mc_bank] = 1'b1;
         McPrea, McRef, McMrs, McZqcs, McZqcl, McPde, McSre: begin
           for (int b = 0; b < NumBanks; b++) begin
             if (b / BanksPerRank == int'(hist_bundle.mc.rank)) begin
-              seen_mc[b] = 1'b1;
+              mc_closed[b] = 1'b1;
             end
           end
         end
         default: ;
       endcase
     end
+
+    seen_mc = seen_q | mc_closed;
 
     scan_act = scan_valid_q && hist_bundle.act.valid && !seen_mc[scan_act_bank];
     seen_act = seen_mc;
@@ -407,20 +411,7 @@ module opd_alert_replay
                !seen_act[scan_cas_bank];
 
     // Rows opened by a first-use ACT and still open in the lost sequence
-    open_mc = open_q;
-    if (scan_valid_q) begin
-      unique case (hist_bundle.mc.cmd)
-        McPre:   open_mc[scan_mc_bank] = 1'b0;
-        McPrea, McRef, McMrs, McZqcs, McZqcl, McPde, McSre: begin
-          for (int b = 0; b < NumBanks; b++) begin
-            if (b / BanksPerRank == int'(hist_bundle.mc.rank)) begin
-              open_mc[b] = 1'b0;
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
+    open_mc = open_q & ~mc_closed;
     scan_cas_late = scan_valid_q && hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd) &&
                     (open_mc[scan_cas_bank] || (scan_act && (scan_act_bank == scan_cas_bank)));
 
