@@ -2287,20 +2287,22 @@ they reached.
        growing, and was stopped to protect the shared machine.
    * - ``opd_alert_replay``
      - global route
-     - CTS met setup and repaired hold with 4,119 buffers. Still running
-       when this table was written.
+     - CTS met setup and repaired hold with 4,119 buffers. Routing was
+       stopped with the run. The RTL has changed since (shorter alert
+       recovery).
    * - ``opd_regs``
      - detailed routing
-     - CTS met setup and repaired hold with 2,935 buffers. The router was in
-       its first pass when this table was written.
+     - CTS met setup and repaired hold with 2,935 buffers. Routing was
+       stopped with the run in its first pass.
    * - ``opd_bank_timing``
      - detailed routing
-     - CTS met setup and repaired hold with 2,948 buffers. The router was
-       preparing pin access when this table was written.
+     - CTS met setup and repaired hold with 2,948 buffers. The kernel
+       stopped the router at 9.6 GB in its third pass, while ``make ci`` ran
+       on the same machine.
    * - ``opd_rd_queue``
      - detailed routing
-     - CTS met setup and repaired hold with 1,578 buffers. The router was
-       preparing pin access when this table was written.
+     - CTS met setup and repaired hold with 1,578 buffers. Routing was
+       stopped with the run.
    * - ``opd_rd_path``
      - CTS
      - Hold repair stopped at the buffer share of 20% with -350.7 ps at the

@@ -1528,13 +1528,15 @@ The results on the current design are listed in the table below.
    * - ``alert_urgent``
      - 1
      - Pass
-     - At most 122 cycles over the 176 urgent reads across a recovery and
-       62 over the 2,234 outside recoveries
+     - At most 123 cycles over the 172 urgent reads across a recovery and
+       62 over the 2,239 outside recoveries
    * - ``alert_urgent``
      - 2
-     - Fail (known issue)
-     - 2 of 196 urgent reads across a recovery over 128 cycles, at most 132.
-       At most 62 cycles over the 2,232 reads outside recoveries
+     - Pass
+     - At most 119 cycles over the 183 urgent reads across a recovery and
+       64 over the 2,240 outside recoveries. Before the registered read
+       offer, 2 of 196 reads across a recovery took more than 128 cycles
+       (at most 132)
    * - ``ref_replay_sre_2x``
      - 1
      - Pass

@@ -73,16 +73,16 @@ Every figure below comes from the target named beside it.
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
 | Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 85 cycles (6 seeds, data bus 19.0% to 19.8% busy, 42.4% to 43.9% with the writes alone) | `make test` (`urgent_bound`) |
-| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 or 9 alerts | 128 cycles | 122, 132 and 121 cycles (seeds 1, 2 and 3), 2 of 552 reads over 128 (see known issues) | `make test` (`alert_urgent`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles | 123 and 119 cycles (seeds 1 and 2), none over 128 (see known issues) | `make ci` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 93.8% with one stream per rank | `make test` (`seq_bw`) |
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.8% and 90.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.5% of branches over all 99 tests, every plan cover point hit | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | best run: 882,357 cells, 115,754 um2, worst slack -594.9 ps, 7,397 failing endpoints; current design -896.1 ps (see known issues) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). Directed rows D01 to D03 killed when run alone (`mutants/run_one.sh`) | `make ci` (mutant step) |
+| RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.3% of branches over all 110 tests, every plan cover point hit | `make ci` (coverage build of the test list) |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | best run: 882,357 cells, 115,754 um2, worst slack -594.9 ps, 7,397 failing endpoints; last finished run -896.1 ps, before the registered read offer (see known issues) | `make synth` |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D03 are killed too | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
-| `make ci` wall time | about half an hour | 55 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and other builds shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
+| `make ci` wall time | about half an hour | 62 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and two layout runs shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 17 units pass, `opd_axi_rd_split` fails setup after CTS, the rest have no result (see known issues) | `make pnr` |
 | Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile stops at the 8 GB limit (see known issues) | `make netlist` |
 
@@ -93,21 +93,17 @@ built, with its reason. The failing tests are listed in
 `dv/tests/cases/known_issues.list`, so they run and report without failing
 the suite.
 
-- `alert_urgent` seed 2: an urgent read that meets an alert recovery can
-  still exceed the 128-cycle urgent bound, and the specification gives no
-  exception for a recovery. Under the `urgent_bound` load with nine alerts,
-  2 of 196 urgent reads across a recovery took more than 128 cycles (at
-  most 132). Seeds 1 and 3 pass at 122 and 121 cycles. The worst read
-  entered 27 cycles before the alert sample S and needed another row of a
-  bank that a lost read had open. The recovery sent PREA at S + 52, MRS at
-  S + 58 (tRP), three reopen ACTs from S + 65 (tMOD) and the three replayed
-  RDA from S + 74 (tRCD after the last reopen), and it ended at S + 76. The
-  read then waited for the auto-precharge of the replayed RDA to its bank,
-  and its ACT came at S + 87, its RDA at S + 93 and its last R beat at
-  S + 105. Every wait after the quiet time is a device rule. The reopen
-  ACTs go lowest bank first, so the bank of the first replayed CAS can be
-  opened last. Opening them in the order of first use would save up to 3
-  cycles in this case.
+- An urgent read that meets an alert recovery has no exception from the
+  128-cycle urgent bound in the specification, but the device rules alone
+  (tPAR_ALERT_PW, tRP, tMOD, tRCD and the read latency) keep a lost read
+  about 85 cycles from the alert. A lost urgent read that is more than about
+  40 cycles old at the alert therefore cannot meet the bound. This follows
+  from the timing and is not shown by a failing test. `alert_urgent` passes
+  with at most 123 and 119 cycles (seeds 1 and 2), and a run of seed 2 on
+  the design before the registered read offer took 132 cycles. In that run
+  the reopen ACTs went out lowest bank first, so the bank of the first
+  replayed read could be opened last, and opening them in the order of
+  first use would save up to 3 cycles.
 - A read that waits for an older queued read of its line (of any port and
   ID) lends that read its class, and the promoted read is urgent work that
   the L_U term of the urgent bound (specification section 6.4) does not
@@ -129,60 +125,55 @@ the suite.
   assumes a fair scheduler and a queue of normal and scrub reads only or of
   urgent reads only. No bound is proven for an urgent read queued with aged
   normal reads. The 64-entry queue is covered by simulation only.
-- `make ci` took 55 minutes in one whole `.ci/run` (tests, coverage, every
+- `make ci` took 62 minutes in one whole `.ci/run` (tests, coverage, every
   mutant and the equivalence proofs), on a machine that a full-design
-  synthesis and other builds shared. The aim of about half an hour is shown
+  synthesis and two layout runs shared. The aim of about half an hour is shown
   only as an estimate for an idle machine (17 minutes, from the CPU time of
   the parts in verification section 18), not as a measured run.
-- `make synth` misses 400 MHz. Its best full-design figure is from the
-  design before the read-return and queue-path fixes and the per-ID read
-  return: 882,357 cells and 115,754 um2 (the six age picks 16,851 um2 of
-  it), a worst setup slack of -594.9 ps at the slow corner before placement
-  and 7,397 failing endpoints. Of those, 6,094 were in the four reorder
-  buffers (-594.9 ps, behind the read return that one register drove to all
-  four ports), 1,135 in the command queue (-151.3 ps, the pending read's
-  address select into the write-queue CAM) and 168 in the timing checker
-  (-94.1 ps). That run took 109 minutes and 4.0 GB on a machine busy with
-  other builds. The read return now comes from a register per port, which
-  meets timing in an ad hoc unit run (Microarchitecture, section 3.3, not a
-  make target), and a new read's line is compared at insertion, which meets
-  timing in an ad hoc run of the queues and the scheduler at 32 entries per
-  queue (Microarchitecture, section 3.4). The scheduler's cancel still gates
-  the pick, and the timing-checker paths are not fixed. A second `make
-  synth`, on the design with these changes and the per-ID read return (before
-  the last read-queue lend and write-queue claim fixes), gave 1,145,180
-  cells, 147,212 um2 and a worst slack of -896.1 ps with 21,151 failing
-  endpoints (2 hours on a shared machine). Its worst paths start in the
-  reorder buffer's R pick of the per-ID return and run through the read
-  split and the port arbiter into the read queue's insertion-cycle line
-  compare (13,719 endpoints in the command queue, -896.1 ps), with 742 to
-  1,106 more in each port's read split and reorder buffer (-371.9 to
-  -573.7 ps). The insertion-cycle compare needs its own register stage.
+- `make synth` misses 400 MHz. The best full-design figure is a worst
+  setup slack of -594.9 ps at the slow corner before placement, with 7,397
+  failing endpoints (882,357 cells, 115,754 um2), on the design before the
+  per-ID read return. The last finished run, on the design with the per-ID
+  read return, gave 1,145,180 cells, 147,212 um2, -896.1 ps and 21,151
+  failing endpoints. Its worst paths ran from the reorder buffer's R pick
+  through the read split and the port arbiter into the read queue
+  (13,719 endpoints in the command queue, 742 to 1,106 in each port's read
+  split and reorder buffer). Since that run the port builds its read offer
+  from registers with one-hot selects (Microarchitecture, section 3.6). In
+  ad hoc runs of the units, which are not a make target, the arbiter's
+  insertion now leaves at 1,412 ps instead of 2,430 ps, the read side of a
+  port has no failing endpoint, and the command queue meets timing at 64
+  entries behind an insertion that arrives up to 1,660 ps after the clock
+  (section 3.5). A `make synth` of the design with these changes was
+  started and had not finished when this list was written, so the
+  full-design figure of the change is not known. The scheduler's cancel
+  still gates the pick, and the timing-checker paths (-94.1 ps in the best
+  run) are not fixed.
 - `make pnr` fails. The full design has 1,145,180 cells in `make synth`, so
   the units are laid out one at a time from the one configuration and SDC,
   the larger ones at reduced sizes (Microarchitecture, section 8.3). The
   port front end is laid out as its read split, write split and reorder
-  buffer, the reorder buffer with 8 burst records and the two queues with 8
-  entries each, and the scheduler with one rank. The command queue stays
-  past 40,000 cells at the smallest sizes that `opd_top` accepts (44,933
-  cells), so `syn/run_pnr.sh` stops it, and its logic outside the two
-  queues is not laid out, nor are the 70 cells of `opd_top` itself. In
-  the last run `opd_dfi_cmd`, `opd_maint`, `opd_scrub` and `opd_init_seq`
-  passed (table in Microarchitecture, section 8.3).
-  `opd_axi_rd_split` fails setup at WC by 123.0 ps after CTS on its
-  `rd_line_o` outputs, on a path of about 45 gates from its FIFO read
-  pointer, and was stopped there. `opd_wr_path` and `opd_rd_path` stopped
-  in CTS on hold repair at the former buffer share of 20% (-226.7 ps after
-  6,566 buffers and -350.7 ps after 10,004 buffers). The router on
-  `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB and
-  was stopped. `opd_regs`, `opd_alert_replay`, `opd_bank_timing` and
-  `opd_rd_queue` met setup and hold in CTS and were still routing when this
-  list was written. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
-  `opd_scheduler` were not run in the time available. These units have no result. The run used the RTL from before
-  the size parameters, and `opd_alert_replay`, `opd_maint`,
-  `opd_port_arb`, `opd_axi_rd_split`, `opd_rob` and `opd_scheduler` have
-  changed since. The change to the read split registers its read offer,
-  which is on the path that failed.
+  buffer, the reorder buffer with 8 burst records, the two queues with 8
+  entries each and the scheduler and the timing checker with one rank. The
+  command queue stays past 40,000 cells at the smallest sizes that
+  `opd_top` accepts (44,933 cells), so its logic outside the two queues is
+  not laid out, nor are the 70 cells of `opd_top` itself. Two layout runs
+  have been made. In the second, `opd_dfi_cmd`, `opd_scrub` and
+  `opd_init_seq` passed on RTL that has not changed since, and `opd_maint`
+  passed on RTL that has changed since (table in section 8.3). No other
+  unit has a result. `opd_axi_rd_split` failed setup at WC by 123.0 ps after
+  CTS on its `rd_line_o` outputs, on the RTL before the registered read
+  offer, which is on that path. `opd_wr_path` and `opd_rd_path` stopped in
+  CTS on hold repair at the former buffer share of 20% (-226.7 ps and
+  -350.7 ps at the fast corner), because the 150 ps minimum input delay is
+  below the fast-corner clock insertion delay plus uncertainty, so nearly
+  every input path needs hold buffers. The router of `opd_port_arb`
+  reached 20% of its first pass in 16 minutes at 6.7 GB, and the router of
+  `opd_bank_timing` was stopped by the kernel at 9.6 GB in its third pass,
+  while `make ci` ran beside it. `opd_regs`, `opd_alert_replay` and
+  `opd_rd_queue` met setup and hold in CTS, but their routing was stopped
+  with the run. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
+  `opd_scheduler` were not run in the time available.
 - `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
   testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
   `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
