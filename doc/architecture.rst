@@ -2228,7 +2228,11 @@ Since then ``opd_alert_replay`` (the shorter alert recovery), the rank
 sequencer of ``opd_maint``, ``opd_port_arb``, ``opd_axi_rd_split`` (the
 registered read offer), ``opd_rob`` and ``opd_scheduler`` have changed, so
 their results below, and their counts in the unit table other than that of
-the scheduler, do not cover the current RTL. Instances include the tap, fill
+the scheduler, do not cover the current RTL. The exception is
+``opd_maint``, which was laid out again on the current RTL with the current
+configuration. ``opd_dfi_cmd``, ``opd_scrub`` and ``opd_init_seq`` have not
+changed since their layout, which ran before the repair budget of
+``syn/repair_budget.tcl`` was added to the configuration. Instances include the tap, fill
 and buffer cells of the layout. Slack is in ps, and a unit passes with every
 net routed, no violation left by the router and no negative slack.
 
@@ -2250,11 +2254,11 @@ net routed, no violation left by the router and no negative slack.
      - 18.5
      - pass
    * - ``opd_maint``
-     - 11,673
-     - 1218.2
-     - 46.1
-     - 1629.1
-     - 15.6
+     - 11,671
+     - 1234.3
+     - 34.0
+     - 1636.2
+     - 15.7
      - pass
    * - ``opd_scrub``
      - 7,583

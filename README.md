@@ -159,9 +159,10 @@ the suite.
   `opd_top` accepts (44,933 cells), so its logic outside the two queues is
   not laid out, nor are the 70 cells of `opd_top` itself. Two layout runs
   have been made. In the second, `opd_dfi_cmd`, `opd_scrub` and
-  `opd_init_seq` passed on RTL that has not changed since, and `opd_maint`
-  passed on RTL that has changed since (table in section 8.3). No other
-  unit has a result. `opd_axi_rd_split` failed setup at WC by 123.0 ps after
+  `opd_init_seq` passed on RTL that has not changed since, before the
+  repair budget was added to the configuration, and `opd_maint` passed on
+  the current RTL and configuration (table in section 8.3). No other unit
+  has a result. `opd_axi_rd_split` failed setup at WC by 123.0 ps after
   CTS on its `rd_line_o` outputs, on the RTL before the registered read
   offer, which is on that path. `opd_wr_path` and `opd_rd_path` stopped in
   CTS on hold repair at the former buffer share of 20% (-226.7 ps and
