@@ -144,8 +144,8 @@ the suite.
   insertion now leaves at 1,412 ps instead of 2,430 ps, the read side of a
   port has no failing endpoint, and the command queue meets timing at 64
   entries behind an insertion that arrives up to 1,660 ps after the clock
-  (section 3.5). A `make synth` of the design with these changes was
-  started and had not finished when this list was written, so the
+  (section 3.5). A `make synth` of the design with these changes ran
+  for 95 minutes on the shared machine and was stopped unfinished, so the
   full-design figure of the change is not known. The scheduler's cancel
   still gates the pick, and the timing-checker paths (-94.1 ps in the best
   run) are not fixed.
