@@ -352,8 +352,6 @@ module opd_axi_rd_split
   assign fifo_full  = head_valid_q && store_full;
 
   // Cursor fields by one-hot select
-  logic [  PortIdW-1:0] ucur_tid_sel;
-  logic [  PortIdW-1:0] ncur_tid_sel;
   logic [LineAddrW-1:0] u_line;
   logic [LineAddrW-1:0] n_line;
   logic [     AgeW-1:0] u_stamp;
@@ -362,8 +360,8 @@ module opd_axi_rd_split
   logic [          1:0] n_epoch;
 
   always_comb begin
-    ucur_tid_sel = '0;
-    ncur_tid_sel = '0;
+    ucur_tid     = '0;
+    ncur_tid     = '0;
     u_line       = '0;
     n_line       = '0;
     u_stamp      = '0;
@@ -371,8 +369,8 @@ module opd_axi_rd_split
     u_epoch      = '0;
     n_epoch      = '0;
     for (int b = 0; b < Bursts; b++) begin
-      ucur_tid_sel |= b_tid_q[b] & {PortIdW{ucur_hot_q[b]}};
-      ncur_tid_sel |= b_tid_q[b] & {PortIdW{head_hot_q[b]}};
+      ucur_tid |= b_tid_q[b] & {PortIdW{ucur_hot_q[b]}};
+      ncur_tid |= b_tid_q[b] & {PortIdW{head_hot_q[b]}};
       u_line |= b_line_q[b] & {LineAddrW{ucur_hot_q[b]}};
       n_line |= b_line_q[b] & {LineAddrW{head_hot_q[b]}};
       u_stamp |= b_stamp_q[b] & {AgeW{ucur_hot_q[b]}};
@@ -381,9 +379,6 @@ module opd_axi_rd_split
       n_epoch |= b_epoch_q[b] & {2{head_hot_q[b]}};
     end
   end
-
-  assign ucur_tid  = ucur_tid_sel;
-  assign ncur_tid  = ncur_tid_sel;
 
   assign ucur_live = ucur_valid_q && ((b_split_done_q & ucur_hot_q) == '0);
   assign ucur_skip = ucur_valid_q && ((b_split_done_q & ucur_hot_q) != '0);
