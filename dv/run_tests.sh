@@ -10,7 +10,7 @@ build="${1:-${BUILD_DIR:-build/tb}}"
 list="${TEST_LIST:-dv/tests/cases/top.list}"
 jobs="${JOBS:-2}"
 limit="${TEST_TIMEOUT:-3600}"
-cflags="${TB_OPT:--O0}"
+cflags="${TB_OPT:--O2}"
 coverage="${COVERAGE:-0}"
 sizes="${TB_SIZES:-full}"
 
@@ -95,7 +95,21 @@ verilator_args=(
   --top-module tb_top -o tb_top
   "${rtl_args[@]}" "${tb_files[@]}"
 )
-make_args=("OPT_FAST=$cflags" OPT_SLOW=-O0 OPT_GLOBAL=-O0 $make_cache)
+
+# The test sequences become one coroutine of over 500,000 lines, which GCC
+# optimizes for far longer than the tests run, so generated files above 8 MB
+# stay at -O0 and the rest take TB_OPT. Objects at -O0 read the plain header,
+# because GCC rejects a precompiled header made at another level. Make
+# expands $@ for each object.
+make_args=(OPT_SLOW=-O0 "OPT_GLOBAL=$cflags" $make_cache)
+compile_model() {
+  local plain="${2:-} $(find "$1" -maxdepth 1 -name '*.cpp' -size +8M -printf '%f ' | sed 's/\.cpp/.o/g')"
+  local fast="${3:-$cflags}"
+  echo "$cflags" > "$1/tb_opt"
+  make -C "$1" -f Vtb_top.mk -j "$jobs" "${make_args[@]}" \
+    "OPT_FAST=\$(if \$(filter $plain,\$@),-O0,$fast)" \
+    "VK_PCH_I_FAST=-include Vtb_top__pch.h\$(if \$(filter $plain,\$@),,.fast)"
+}
 
 # A build from BASE_OBJ starts from the objects of an unchanged design and
 # takes over only the generated files that differ, so make recompiles just
@@ -103,14 +117,20 @@ make_args=("OPT_FAST=$cflags" OPT_SLOW=-O0 OPT_GLOBAL=-O0 $make_cache)
 # precompiled header for the same input, and a new one makes every object
 # that includes it miss the cache, so the base header is kept unless its
 # sources change. A base built with other options is not used.
+# The files that differ are compiled at -O0, because a mutant runs one short
+# test. A changed header recompiles every object, and then all of them and
+# the precompiled header are built at -O0.
 build_flags() {
   sed '/^VM_USER_DIR/,/^$/d' "$1/Vtb_top.mk"
   grep '^VM_[A-Z_]* = [0-9]' "$1/Vtb_top_classes.mk"
+  cat "$1/tb_opt" 2> /dev/null || echo "$cflags"
 }
 
 build_model() {
+  local changed="" fast=""
   if [ -z "${BASE_OBJ:-}" ]; then
-    verilator --binary "${verilator_args[@]}" -Mdir "$build/obj" -MAKEFLAGS "${make_args[*]}"
+    verilator --main --exe "${verilator_args[@]}" -Mdir "$build/obj" || return 1
+    compile_model "$build/obj"
     return
   fi
   rm -rf "$build/obj" "$build/stage"
@@ -121,14 +141,24 @@ build_model() {
     # rebuild the runtime objects
     rm "$build/stage/Vtb_top.mk"
     for file in "$build/stage"/*; do
-      cmp -s "$file" "$build/obj/${file##*/}" || cp "$file" "$build/obj/"
+      file="${file##*/}"
+      cmp -s "$build/stage/$file" "$build/obj/$file" && continue
+      cp "$build/stage/$file" "$build/obj/"
+      case "$file" in
+        *.h) fast=-O0 ;;
+        *.cpp) changed+="${file%.cpp}.o " ;;
+      esac
     done
     rm -rf "$build/stage"
+    if [ -n "$fast" ]; then
+      rm -f "$build/obj/Vtb_top__pch.h.fast.gch"
+      changed=""
+    fi
   else
     echo "base $BASE_OBJ not usable, full build"
     mv "$build/stage" "$build/obj"
   fi
-  make -C "$build/obj" -f Vtb_top.mk -j "$jobs" "${make_args[@]}"
+  compile_model "$build/obj" "$changed" "$fast"
 }
 
 # REUSE_BUILD runs the tests on the binary already in the build folder
@@ -144,6 +174,8 @@ elif ! build_model > "$build/logs/build.log" 2>&1; then
   echo "FAIL build, see $build/logs/build.log"
   echo "0 passed, ${#tests[@]} failed"
   exit 1
+else
+  echo "build: $SECONDS s"
 fi
 
 # -----------------------------------------------------------------------------
