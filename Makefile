@@ -7,7 +7,7 @@ BUILD       ?= build
 TOP         := opd_top
 RTL_F       := rtl/opd_top.f
 JOBS        ?= $(shell nproc)
-MUTANT_JOBS ?= 3
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$((n < 3 ? n : 3)))
 
 VERILATOR   ?= verilator
 SLANG       ?= slang
@@ -18,25 +18,29 @@ YOSYS       ?= yosys
 all: lint test elab
 
 # Per-landing CI
-# The test binary is built once with coverage, so its logs serve both test
-# and coverage. The mutant builds start from its objects as soon as it is
-# built, and run beside the test list, as do lint, elab, formal and the unit
-# testbenches. Their output is printed after the test list. A coverage miss
-# named in the known-issues list is reported without failing the run.
+# The test binary is built once with coverage, so its logs serve test,
+# coverage and the mutant reference. Lint, elab, formal and the unit
+# testbenches run beside it from the start, and their output is printed at
+# the end. The mutant builds start from its objects after the test list. A
+# coverage miss named in the known-issues list is reported without failing
+# the run.
 ci:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory lint elab formal unit > $(BUILD)/ci_checks.log 2>&1 & checks=$$!; \
-	status=0; \
-	COVERAGE=1 TEST_LIST=/dev/null BUILD_DIR=$(BUILD)/tb JOBS=$(JOBS) dv/run_tests.sh \
-	  > $(BUILD)/ci_build.log 2>&1 || { cat $(BUILD)/ci_build.log; status=1; }; \
-	MUTANT_BASE=$(BUILD)/tb MUTANT_JOBS=$(MUTANT_JOBS) $(MAKE) --no-print-directory mutants \
-	  > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
-	REUSE_BUILD=1 COVERAGE=1 BUILD_DIR=$(BUILD)/tb JOBS=$(JOBS) dv/run_tests.sh || status=1; \
+	@for target in lint elab formal unit; do \
+	  start=$$SECONDS; $(MAKE) --no-print-directory $$target || echo "ci: $$target failed"; \
+	  echo "ci: $$target took $$((SECONDS - start)) s"; \
+	done > $(BUILD)/ci_checks.log 2>&1 & checks=$$!; \
+	status=0; start=$$SECONDS; \
+	COVERAGE=1 BUILD_DIR=$(BUILD)/tb JOBS=$(JOBS) dv/run_tests.sh || status=1; \
+	echo "ci: test build and list took $$((SECONDS - start)) s"; start=$$SECONDS; \
 	python3 dv/coverage.py --known dv/tests/cases/known_issues.list $(BUILD)/tb || status=1; \
+	echo "ci: coverage report took $$((SECONDS - start)) s"; start=$$SECONDS; \
+	MUTANT_BASE=$(BUILD)/tb MUTANT_REFERENCE=$(BUILD)/tb MUTANT_JOBS=$(MUTANT_JOBS) \
+	  $(MAKE) --no-print-directory mutants || status=1; \
+	echo "ci: mutants took $$((SECONDS - start)) s"; \
 	wait $$checks || status=1; \
 	cat $(BUILD)/ci_checks.log; \
-	wait $$mutants || status=1; \
-	cat $(BUILD)/ci_mutants.log; \
+	! grep -q '^ci: .* failed$$' $(BUILD)/ci_checks.log || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------

@@ -48,9 +48,11 @@ cut -f6 "$out/rows.tsv" | grep -v '^unit:' | sort -u | while IFS=: read -r name 
   awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed {print; found = 1; exit}
     END {if (!found) print name, seed}' dv/tests/cases/top.list
 done > "$out/reference.list"
-COVERAGE=1 TEST_LIST="$out/reference.list" KNOWN_LIST=/dev/null BUILD_DIR="$out/reference" JOBS=2 \
-  dv/run_tests.sh > "$out/reference.log" 2>&1 &
-reference=$!
+if [ -z "${MUTANT_REFERENCE:-}" ]; then
+  COVERAGE=1 TEST_LIST="$out/reference.list" KNOWN_LIST=/dev/null BUILD_DIR="$out/reference" JOBS=2 \
+    dv/run_tests.sh > "$out/reference.log" 2>&1 &
+  reference=$!
+fi
 proofs=()
 
 # Equivalence proofs are rerun on the current design, because a proof of an
@@ -77,7 +79,22 @@ done | sort -k1,1nr -k2,2n | awk '{print $2}' > "$out/order.txt"
 xargs -P "$jobs" -I{} mutants/run_one.sh "$root" "$out" {} < "$out/order.txt" \
   | tee "$out/results.txt"
 
-wait "$reference"
+# MUTANT_REFERENCE names a finished run of the test list on the base build,
+# whose logs then serve as the reference instead of a second run
+if [ -n "${MUTANT_REFERENCE:-}" ]; then
+  while read -r name seed _; do
+    log=$MUTANT_REFERENCE/logs/${name}_${seed}.log
+    if [ "$(cat "$log.rc" 2> /dev/null)" = 0 ] && grep -q "^TEST $name PASS$" "$log"; then
+      echo "PASS $name $seed"
+    else
+      echo "FAIL $name $seed: no passing run in $MUTANT_REFERENCE"
+    fi
+  done < "$out/reference.list" > "$out/reference.log"
+  echo "$(grep -c '^PASS' "$out/reference.log") passed, $(grep -c '^FAIL' "$out/reference.log") failed" \
+    >> "$out/reference.log"
+else
+  wait "$reference"
+fi
 proven=" "
 for proof in "${proofs[@]}"; do
   wait "${proof%%:*}" && proven+="${proof##*:} "
