@@ -55,6 +55,7 @@ class tb_ref_model;
   // their completion
   int             regul_rate[4];
   tb_axi_txn      port_txns[4][$];
+  int             port_urgent[4];
 
   // REF cycles per rank while they run
   longint         ref_cycles[2][$];
@@ -204,11 +205,15 @@ class tb_ref_model;
   endfunction
 
   function void note_request(tb_axi_txn txn);
-    int port = txn.port & 3;
+    int        port = txn.port & 3;
+    tb_axi_txn old;
     while (port_txns[port].size() > 0 && port_txns[port][0].t_done >= 0 &&
-           txn.t_addr - port_txns[port][0].t_done > 100_000)
-      void'(port_txns[port].pop_front());
+           txn.t_addr - port_txns[port][0].t_done > 100_000) begin
+      old = port_txns[port].pop_front();
+      if (old.urgent) port_urgent[port]--;
+    end
     port_txns[port].push_back(txn);
+    if (txn.urgent) port_urgent[port]++;
   endfunction
 
   // A normal request of a regulated port can wait for the bucket to refill
@@ -243,6 +248,10 @@ class tb_ref_model;
     int port = txn.port & 3;
     if (txn.write || txn.decerr) return;
     if (txn.urgent) txn.t_lent = txn.t_addr;
+
+    // Skip the scan when it can change nothing, because a port can hold
+    // tens of thousands of requests
+    if (!txn.urgent && port_urgent[port] == 0) return;
     foreach (port_txns[port][i]) begin
       if (port_txns[port][i] == txn || !open_read(port_txns[port][i])) continue;
       if (port_txns[port][i].id != txn.id) continue;
