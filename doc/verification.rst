@@ -591,8 +591,9 @@ exits non-zero on a failed build, a failed test, a crash, a time limit or a
 log without its result line. The limit is on the CPU time of the test
 (``TEST_TIMEOUT``, 3600 s), so a loaded machine does not fail a test that is
 only slow, and a wall-clock limit ten times longer stops a stalled run. The C++ of the
-build is compiled at ``-O0`` (``TB_OPT`` sets the fast-path level), which
-keeps the build near two minutes on an idle machine. With ``COVERAGE=1`` the
+build is compiled at ``-O2`` (``TB_OPT`` sets the level), except the
+generated files above 8 MB, which hold the test sequences and stay at
+``-O0`` (section 18.2). With ``COVERAGE=1`` the
 build adds line coverage and each test writes its data file to ``cov/`` in
 the build folder. When ``ccache`` is installed the C++ is compiled through
 it, with the cache in ``build/ccache`` unless ``CCACHE_DIR`` is set. The
@@ -2479,147 +2480,170 @@ on the current RTL and hold (M28 with 171 partitions).
 -------------
 
 ``make ci`` builds the top-level testbench once, with line coverage, and
-takes both the test results and the coverage report from its runs. Every
-part that does not need that binary runs beside it. The steps are listed
-below in the order in which they start.
+takes the test results, the coverage report and the reference verdicts of
+the mutant run from its tests. Lint, elab, formal and the unit testbenches
+run one after another in the background from the start, and their output is
+printed at the end. The foreground steps are listed below in order, with the
+line that each prints for its wall time.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Runs
-     - Beside
-   * - Lint, elab, formal, unit testbenches
-     - From the start, in the background
-     - Every other step
-   * - Coverage build of the testbench
-     - From the start, ``JOBS`` compile jobs
-     - The checks above
-   * - Mutants (``make mutants`` with ``MUTANT_BASE``)
-     - After the coverage build, ``MUTANT_JOBS`` rows at a time (3)
-     - The test list
-   * - Test list (``REUSE_BUILD``)
-     - After the coverage build, ``JOBS`` tests at a time, longest first
-     - The mutants
-   * - ``dv/coverage.py``
-     - After the test list
-     - The mutants
+     - Parallel jobs
+     - Printed line
+   * - Coverage build and test list (``dv/run_tests.sh``)
+     - ``JOBS`` (``nproc``) compile jobs, then ``JOBS`` tests, longest first
+     - ``build: N s``, ``ci: test build and list took N s``
+   * - Coverage report (``dv/coverage.py``)
+     - One
+     - ``ci: coverage report took N s``
+   * - Mutants (``make mutants`` with ``MUTANT_BASE`` and
+       ``MUTANT_REFERENCE``)
+     - ``MUTANT_JOBS`` rows, the smaller of ``nproc`` and 3
+     - ``ci: mutants took N s``
+   * - Lint, elab, formal, unit testbenches, in the background
+     - One target at a time
+     - ``ci: <target> took N s``
 
-The output of the checks and of the mutants is printed after the test list
-and the coverage report. Three changes make the mutants cheap enough to run
-beside the tests. A mutant build starts from the objects of the coverage
-build and compiles only the generated files that its line changes. A killed
-mutant stops at its first failed check. The reference run and the two
-equivalence proofs overlap the mutant builds.
+The mutants follow the test list, so the verdicts of the tests that the
+mutant table names are read from the logs of the list instead of being run
+a second time. A named test that is missing from the list, or did not pass
+there, fails the mutant run. Without ``MUTANT_REFERENCE`` the mutant run makes
+its own reference run as before.
 
-The time limit of a test applies to its CPU time. On the shared development
-machine two runs of ``same_line_race`` used less than 50 s of CPU and were
-still stopped by the former wall-clock limit of 1200 s, so that limit failed
-tests on a loaded machine.
+18.2 Compiler levels and profile
+--------------------------------
 
-18.2 Measured parts
+The generated C++ of the testbench is compiled at ``-O2`` (``TB_OPT``). The
+test sequences are generated as one coroutine of about 567,000 lines, in one
+file of 41 MB, and every generated file above 8 MB stays at ``-O0``, because
+GCC at a higher level would take far longer on it than the tests gain. Those
+files read the plain header instead of the precompiled one, because GCC
+rejects a precompiled header made at another level.
+
+A mutant build compiles the files that differ from the base at ``-O0``. A
+fault that adds or removes a signal or a temporary of the model changes the
+root header, which every file includes, so every file is compiled again,
+and the build then compiles all of them and the precompiled header at
+``-O0``. A survey that verilated every row of the table found this for M01,
+M02, M21 and D01 (and M11, which runs on the unit testbench).
+
+A profile of ``rand_4port`` seed 4 at ``-O2`` (``perf``, 7,700 samples) put
+84% of the time in the evaluation of the design, 3% in the reference model,
+2% in the bus models, 1% in the DRAM and PHY models and 1% in the coverage
+runtime. At ``-O0`` a quarter of the time went to Verilator's small inline
+helpers (array index, sign extension, multiply), which ``-O2`` inlines. The
+one testbench cost that grew faster than the test length was the lending
+scan of the reference model, which walked every request of the port from the
+last 100,000 cycles for each read. It took 33% of a ``seq_bw`` run at 20
+refresh intervals after 45 s. The scan is now skipped when neither the read
+nor any held request of its port is urgent, because it then changes nothing.
+``seq_bw`` seed 1 keeps its result at 20 refresh intervals (96.9%, 14 REF),
+and eight tests of the lending and urgent bounds passed on the new build.
+
+18.3 Measured parts
 -------------------
 
-The parts were timed with ``time`` and from the ``cpu`` line that Verilator
-prints at the end of each run. The development machine has 8 cores and was
-shared with other builds, layouts and test runs at a load average between 25
-and 68, so every wall time is 6 to 24 times the CPU time of the same job.
-The CPU times are the figures to compare, and the table lists both.
+The parts below were measured on two cores of the 8-core development machine
+(``taskset -c 0,1``), from a clean clone with an empty ``HOME`` and an empty
+object cache. The other six cores ran other builds and layouts at a load
+average of 15 to 32, and the machine was short of memory at times, so the
+figures are upper bounds for an idle 2-core machine. Lint, elab and formal
+were timed on the other six cores, and only their CPU time is given.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Wall
+     - Wall, 2 cores
      - CPU
-   * - Coverage build from an empty cache, 4 jobs
-     - 820 s
-     - 544 s
-   * - Verilation of the testbench
-     - 82 to 177 s
-     - 25 s
-   * - Largest generated file (``Vtb_top___024root__0.cpp``, 30.8 MB, the
-       test sequences), peak memory 4.1 GB
-     - about 12 min
-     - Not timed alone
-   * - Mutant build and test from the base objects (M27, 2 files)
-     - 271 s and 21 s
-     - 43 s together
-   * - Mutant build with a changed root header (M21, every file)
-     - Not run
-     - Not run
-   * - Longest tests: ``rand_4port`` seeds 7, 6, 8, 4 and 5
-     - 1060, 512, 275, 259 and 220 s
-     - 77, 53, 45, 44 and 38 s
-   * - ``bursts``, ``rand_1port`` seeds 1 to 3, ``r1_chain``
-     - 611, 337, 315, 319 and 742 s
-     - 51, 36, 34, 34 and 30 s
-   * - The 28 tests of the list timed to their end (list run and mutant
-       reference run)
-     - Not run whole
-     - 859 s
-   * - ``dv/coverage.py`` on 12 data files
-     - 29 s
-     - 1.3 s
+   * - Coverage build before the change (``-O0``, no ``ccache``)
+     - 434 s
+     - Not recorded
+   * - Coverage build at ``-O2``, test sequences at ``-O0``, peak 5.7 GB
+     - 593 s
+     - 1,107 s
+   * - ``alert_1600`` seed 102, ``-O0`` and ``-O2``
+     - 33 s and 5 s
+     - 28.4 s and 4.5 s
+   * - ``seq_bw`` seed 1 at 5 refresh intervals, ``-O0`` and ``-O2``
+     - 192 s and 35 s
+     - 153 s and 34 s
+   * - ``seq_bw`` seed 1 at 20 refresh intervals, ``-O2``, before and after
+       the lending scan is skipped
+     - Stopped past 400 s
+     - Over 400 s and 34.7 s
+   * - ``seq_bw`` seed 2 (two ranks) at 5 refresh intervals, ``-O2``, before
+       and after
+     - 39 s and 10 s
+     - 38.8 s and 10.0 s
+   * - ``rand_4port`` seed 4 at ``-O2``
+     - Other cores
+     - 7.6 s
+   * - Mutant build and test from the base objects, 3 files (M03)
+     - 44 s
+     - 50 s
+   * - Mutant build with a changed root header (M01), partly beside two tests
+     - 689 s
+     - 601 s
+   * - ``mutants/run.sh`` with M03 and M22 only, from a base build, with
+       ``MUTANT_REFERENCE``
+     - 50 s
+     - 91 s
+   * - ``apt-get update`` of ``.ci/run``
+     - 9 s
+     - 1 s
    * - ``make lint``
-     - 172 s
-     - 36 s
+     - Other cores
+     - 40 s
    * - ``make elab``
-     - 1,088 s
-     - 138 s
+     - Other cores
+     - 129 s
    * - ``make formal``
-     - 4,186 s
-     - 447 s
-   * - Equivalence proofs of M19 and M28
-     - 192 and 647 s
-     - 212 and 272 s
-   * - Mutant tests
-     - Section 17.2
-     - Section 17.2
+     - Other cores
+     - 329 s
+   * - ``make unit`` (16 and 34 checks passed)
+     - 621 s
+     - 651 s
 
-18.3 Estimate
--------------
+18.4 Projection
+---------------
 
-The whole of ``make ci`` was not run with these changes, neither on this
-machine nor on an idle one. The estimate below adds up the CPU times of
-section 18.2 for a CI machine with 8 idle cores, where a single-threaded job
-takes its CPU time as wall time. It assumes the following.
+The whole of ``make ci`` was not run after these changes, on two cores or on
+eight, and neither was the whole test list or ``make mutants``. The figures
+below are a projection from section 18.3 and from the last whole
+``.ci/run`` before the changes (8 cores, 51 minutes, 285 minutes of CPU, of
+which the test list took 9,007 s). They assume the following.
 
-* The largest generated file takes 65% of the compile CPU time of the
-  coverage build (about 340 s), in proportion to its share of the generated
-  C++, because its compile was not timed alone.
-* The seven tests stopped before their end count with the CPU time they had
-  used. Of the 50 tests not timed, 16 take the mean of the timed tests of
-  their family, and 34 take 20.9 s, the mean of the timed directed tests.
-  The list then takes about 2,550 s of CPU.
-* A mutant build takes 39 s of CPU, a killed mutant test 8 s, M21 about
-  590 s with its test, and the reference run, the proofs and the three
-  survivors about 870 s. The mutants then take about 2,700 s of CPU.
-* Lint, elab, formal and the unit testbenches (about 700 s of CPU) fit on
-  the cores that the coverage build leaves idle while its largest file
-  compiles.
+* The tests other than ``seq_bw`` (5,457 s of CPU at ``-O0``) run 4.5 to 6.4
+  times faster at ``-O2``, as the two tests of section 18.3 did, and the
+  two ``seq_bw`` runs take about 70 s, so the list takes 900 to 1,300 s of
+  CPU.
+* Each of the 26 top-level mutant rows that keep the root header takes 50 s
+  of CPU, and each of the four that change it 601 s. The unit rows, the
+  equivalence proofs (484 s in section 17) and the longer survivor tests add
+  about 1,100 s.
 
 .. list-table::
    :header-rows: 1
 
-   * - Phase
-     - Work
-     - Estimate
+   * - Part
+     - CPU
    * - Coverage build
-     - Verilation, the largest file and the link
-     - 370 s
-   * - Test list and mutants
-     - 5,250 s of CPU on 8 cores
-     - 660 s
-   * - ``dv/coverage.py`` on 85 data files
-     - Scaled from 12 files
-     - 10 s
+     - 1,107 s
+   * - Test list and coverage report
+     - 900 to 1,300 s
+   * - Lint, elab, formal, unit testbenches
+     - 1,150 s
+   * - Mutants
+     - 4,800 s
    * - Total
-     -
-     - 1,040 s (about 17 minutes)
+     - 8,000 to 8,400 s
 
-The longest single chain after the build is the M21 mutant, which compiles
-every file again before its test. A mutant build uses three compile jobs, so
-the largest file sets its length (about 400 s), and M21 is the eleventh row
-to start because its test is one of the long ones. The
-figure is an estimate and has not been checked by a whole run.
+On two cores the total gives 67 to 70 minutes of wall time, within the
+90-minute budget, with the four mutant rows that change the root header as
+the largest part. On eight cores the build (about 600 s, set
+by the test-sequence file), the list (about 170 s) and the mutants at three
+rows a time (about 1,600 s) follow one another, about 40 minutes.
+Both figures are estimates until a whole ``.ci/run`` has been timed.
