@@ -2540,7 +2540,7 @@ last 100,000 cycles for each read. It took 33% of a ``seq_bw`` run at 20
 refresh intervals after 45 s. The scan is now skipped when neither the read
 nor any held request of its port is urgent, because it then changes nothing.
 ``seq_bw`` seed 1 keeps its result at 20 refresh intervals (96.9%, 14 REF),
-and eight tests of the lending and urgent bounds passed on the new build.
+and the whole list passed on the new build (section 18.3).
 
 18.3 Measured parts
 -------------------
@@ -2591,6 +2591,13 @@ were timed on the other six cores, and only their CPU time is given.
        ``MUTANT_REFERENCE``
      - 50 s
      - 91 s
+   * - Test list at ``-O2``, 110 tests, ``JOBS=2``, all passed
+     - 393 s
+     - 751 s
+   * - ``dv/coverage.py`` on the list (lines 96.2%, branches 96.3%, 69 cover
+       points hit)
+     - 9 s
+     - 9 s
    * - ``apt-get update`` of ``.ci/run``
      - 9 s
      - 1 s
@@ -2611,15 +2618,9 @@ were timed on the other six cores, and only their CPU time is given.
 ---------------
 
 The whole of ``make ci`` was not run after these changes, on two cores or on
-eight, and neither was the whole test list or ``make mutants``. The figures
-below are a projection from section 18.3 and from the last whole
-``.ci/run`` before the changes (8 cores, 51 minutes, 285 minutes of CPU, of
-which the test list took 9,007 s). They assume the following.
+eight, and neither was the whole of ``make mutants``. The figures below are
+a projection from section 18.3. They assume the following.
 
-* The tests other than ``seq_bw`` (5,457 s of CPU at ``-O0``) run 4.5 to 6.4
-  times faster at ``-O2``, as the two tests of section 18.3 did, and the
-  two ``seq_bw`` runs take about 70 s, so the list takes 900 to 1,300 s of
-  CPU.
 * Each of the 26 top-level mutant rows that keep the root header takes 50 s
   of CPU, and each of the four that change it 601 s. The unit rows, the
   equivalence proofs (484 s in section 17) and the longer survivor tests add
@@ -2632,18 +2633,18 @@ which the test list took 9,007 s). They assume the following.
      - CPU
    * - Coverage build
      - 1,107 s
-   * - Test list and coverage report
-     - 900 to 1,300 s
+   * - Test list and coverage report, measured
+     - 760 s
    * - Lint, elab, formal, unit testbenches
      - 1,150 s
    * - Mutants
      - 4,800 s
    * - Total
-     - 8,000 to 8,400 s
+     - 7,800 s
 
-On two cores the total gives 67 to 70 minutes of wall time, within the
+On two cores the total gives about 65 minutes of wall time, within the
 90-minute budget, with the four mutant rows that change the root header as
-the largest part. On eight cores the build (about 600 s, set
-by the test-sequence file), the list (about 170 s) and the mutants at three
-rows a time (about 1,600 s) follow one another, about 40 minutes.
+the largest part. On eight cores the build (about 600 s, set by the
+test-sequence file), the list (about 120 s) and the mutants at three
+rows a time (about 1,600 s) follow one another, about 39 minutes.
 Both figures are estimates until a whole ``.ci/run`` has been timed.
