@@ -26,11 +26,20 @@ fi
 passed=0
 failed=0
 
+# The limit is on CPU time, so a loaded machine does not fail a run that is
+# only slow. The wall-clock limit, ten times longer, catches a stalled run.
+run_sim() {
+  (
+    ulimit -t 600
+    exec timeout 6000 "$@"
+  )
+}
+
 # Random traffic, three configurations
 for cfg in 3200 1600 rand; do
   for seed in 1 2 3; do
     log="$build/run_${cfg}_${seed}.log"
-    timeout 600 "$build/sim" +CFG=$cfg +SEED=$seed +CYCLES=$cycles >"$log" 2>&1
+    run_sim "$build/sim" +CFG=$cfg +SEED=$seed +CYCLES=$cycles >"$log" 2>&1
     if grep -q "^PASS bank_timing" "$log"; then
       echo "PASS bank_timing $cfg seed $seed"
       passed=$((passed + 1))
@@ -44,7 +53,7 @@ done
 # A DUT given a shorter timing than the checker must be caught early
 for field in rcd rp faw ccd_l wtr_l rtw rfc; do
   log="$build/shorten_${field}.log"
-  timeout 600 "$build/sim" +CFG=3200 +SEED=1 +CYCLES=4000 +SHORTEN=$field >"$log" 2>&1
+  run_sim "$build/sim" +CFG=3200 +SEED=1 +CYCLES=4000 +SHORTEN=$field >"$log" 2>&1
   if grep -q "^FAIL bank_timing" "$log" && ! grep -q "early 0," "$log"; then
     echo "PASS shortened $field detected"
     passed=$((passed + 1))

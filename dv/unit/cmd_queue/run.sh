@@ -25,6 +25,15 @@ fi
 passed=0
 failed=0
 
+# The limit is on CPU time, so a loaded machine does not fail a run that is
+# only slow. The wall-clock limit, ten times longer, catches a stalled run.
+run_sim() {
+  (
+    ulimit -t 900
+    exec timeout 9000 "$@"
+  )
+}
+
 # Test, seed, configuration and extra plusargs
 cases=(
   "r1_chain 1 3200"
@@ -63,7 +72,7 @@ for entry in "${cases[@]}"; do
   read -r test seed cfg extra <<<"$entry"
   log="$build/${test}_${seed}_${cfg}.log"
   # shellcheck disable=SC2086
-  timeout 900 "$build/sim" +TEST="$test" +SEED="$seed" +CFG="$cfg" ${extra:-} >"$log" 2>&1
+  run_sim "$build/sim" +TEST="$test" +SEED="$seed" +CFG="$cfg" ${extra:-} >"$log" 2>&1
   if grep -q "^PASS $test seed $seed" "$log"; then
     echo "PASS $test seed $seed cfg $cfg ${extra:-}"
     passed=$((passed + 1))
@@ -77,7 +86,7 @@ done
 # Faults planted in the observed issue stream must be reported
 for plant in drop_read dup_write bad_widx bad_row; do
   log="$build/plant_${plant}.log"
-  timeout 900 "$build/sim" +TEST=rand +SEED=1 +CFG=3200 +REQUESTS=800 +PLANT=$plant >"$log" 2>&1
+  run_sim "$build/sim" +TEST=rand +SEED=1 +CFG=3200 +REQUESTS=800 +PLANT=$plant >"$log" 2>&1
   if grep -q "^FAIL rand" "$log" && grep -q "ERROR" "$log"; then
     echo "PASS planted $plant reported"
     passed=$((passed + 1))
