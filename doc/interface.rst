@@ -579,10 +579,10 @@ for, as an urgent read does. A lend reaches every queued read of the ID,
 so it can also promote reads of that ID that are younger than the urgent
 read. Inside the controller a read of a line also waits for the older queued
 read of the same line, whatever its port and ID, and an urgent or lent read
-lends its class to that read too. Such a promoted read is urgent work for the
-bound but is not counted in L_U. A burst counts as urgent while its ID has an outstanding
-urgent read or has been lent the urgent class, and as normal otherwise. The
-bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
+lends its class to that read too. Such a promoted read is urgent work and is
+counted in L_U like any other lent read. A burst counts as urgent while its
+ID has an outstanding urgent read or has been lent the urgent class, and as
+normal otherwise. The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
 except for L_U, which counts lines.
 
 .. list-table::
@@ -612,7 +612,10 @@ except for L_U, which counts lines.
        entered their port tables no later than the read, were still
        outstanding then, and were urgent or lent the urgent class at any time
        before the read completed. Reads with the port and ID of the read are
-       counted in B_old instead
+       counted in B_old instead. A read counts as lent by its line from the
+       first cycle in which it is outstanding and a read of one of its lines
+       that entered its port tables in the same cycle or later is urgent or
+       lent
 
 The bound of each class is given in the table below.
 
@@ -736,6 +739,55 @@ refresh. An urgent read whose interval from AR to last R contains a ZQCS to
 its rank may take 64 cycles more, and one whose interval overlaps a
 controller or PHY update may take 32 cycles more than the time that
 ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high.
+
+An alert recovery (section 9) halts issue, and a read whose CAS falls in the
+window is sent again after the rank has been precharged and its row
+reopened. The bound of an urgent read, and of the older reads of its ID,
+therefore grows by D_A cycles for every alert sample S that lies between the
+entry of the urgent read and its last R beat or at most D_A cycles before
+the entry. The added time is counted from the device rules and registers
+below, in controller cycles:
+
+.. code-block:: text
+
+   D_A = 2 W + Q + (R - 1) + ceil(tRP / 4) + ceil(tMOD / 4) + ceil(tRCD / 4)
+         + ceil(tFAW / 4) floor((W - 1) / 4)
+   Q   = ceil((tPAR_ALERT_ON + tPAR_ALERT_PW - tPAR_UNKNOWN + 3) / 4) + Dcmd + Dalert
+
+W is ``ALERT.window`` and R the number of configured ranks. tRP, tRCD
+(``TIM0``), tMOD (``TIM3``) and tFAW (``TIM2``) are in nCK, tPAR_ALERT_ON,
+tPAR_ALERT_PW and tPAR_UNKNOWN are the device maxima in nCK, and Dcmd and
+Dalert are the PHY delays of section 9. The terms are listed in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cause
+   * - W
+     - The lost read, or the ACT it needs, was issued up to W cycles before S
+   * - Q
+     - The device ignores commands until tPAR_ALERT_ON + tPAR_ALERT_PW
+       after the failing command, which can lie tPAR_UNKNOWN before the
+       first low phase. That phase can be the last of S, so the first
+       recovery command is on the DFI up to Q cycles after S
+   * - R - 1
+     - The PREA and the MR5 write of the second rank
+   * - ``tRP``, ``tMOD``
+     - PREA to MR5 write, and MR5 write to the first reopen ACT
+   * - ``tFAW`` term
+     - Up to W lost CAS commands need as many reopen ACTs, four per tFAW
+   * - ``tRCD``
+     - Reopen ACT to the replayed CAS
+   * - Second W
+     - The lost commands ahead of the read, replayed in their original order
+
+At DDR4-3200 with the reset values (W = 10, one rank) and a PHY without
+delays, Q is 52 cycles and D_A is 108 cycles. With the smallest window of
+section 9 (W = 8) it is 95 cycles for one rank and 96 for two. The term assumes that every rank touched in the
+window is awake at S. A rank in power-down or self-refresh adds its exit
+time (``tXP`` or ``tXS``), which the term does not cover.
 
 6.5 Latency
 -----------

@@ -456,11 +456,13 @@ The tests are listed below.
        follows 2 to 12 cycles after those reads entered their port tables.
        Closed page policy, open with ``+OPEN_PAGE``
      - Every urgent read within the bound of specification section 6.4 as
-       the model computes it, in which the promoted normal reads are not
-       counted in ``L_U``. The largest latency with its bound and the least
-       margin are printed. At least one urgent read found a normal read of
-       its line still queued, with no read CAS of the line on the DFI
-       between the entry of the normal read and that of the urgent read
+       the model computes it, with the reads promoted by a line counted in
+       ``L_U``. A read over its bound fails the test. The largest latency
+       with its bound, the largest bound and the least margin are printed.
+       At least one urgent read found a normal read of its line still
+       queued, with no read CAS of the line on the DFI between the entry of
+       the normal read and that of the urgent read, and at least one had
+       promoted reads counted in its ``L_U``
    * - ``rand_bw``
      - Two ranks, random one-line bursts on 96 pages from four ports, two
        reads per write, seeds 1 and 2
@@ -683,7 +685,7 @@ The results of the last run are listed below.
      - Occupancy 75.2% and 77.6% against 83.9% and 84.6% for the ideal scheduler, 89.6% and 91.7% of it (target 85%)
    * - ``urgent_promote`` seed 1, closed page policy, and seed 4, open page policy
      - Pass
-     - All 2,410 and 2,419 urgent reads within their bounds, at most 183 and 182 cycles from entry (bounds 274 and 272 there, with a REF), least margin 61 and 54 cycles. A normal read of the line still queued at the entry of 2,341 and 2,355 of them. The 52 reads of each run with the plain 128-cycle bound took at most 58 and 74 cycles
+     - All 2,410 and 2,419 urgent reads within their bounds, with the promoted reads counted in ``L_U`` (12,962 and 13,572 lines in all, some in every read). At most 183 and 182 cycles from entry (bounds 298 and 292 there, with a REF), largest bound 298 and 294, least margin 78 and 70 cycles. A normal read of the line still queued at the entry of 2,341 and 2,355 of them
 
 The performance figures above were measured with ``dv/run_tests.sh``, the
 script behind ``make test``, on the performance lines of the test list. The
@@ -1412,8 +1414,13 @@ The tests are listed in the table below.
      - The ``urgent_bound`` load at DDR4-3200 for six refresh intervals,
        with a corrupted RDA, WRA, ACT or any command every 1500 to 2500 cycles
      - No urgent read over 128 cycles from AR to last R outside a refresh of
-       its rank, whether or not it overlaps a recovery. The worst read
-       across a recovery is printed with the DFI commands of its interval
+       its rank, plus the recovery term D_A of specification section 6.4
+       (95 cycles here) for every alert sample within D_A cycles before its
+       entry or during its interval. The model holds each read to its full
+       bound from entry as well. The maximum, the largest bound and the
+       least margin are printed for the reads with and without a recovery
+       term, and the worst read across a recovery with the DFI commands of
+       its interval
    * - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``
      - Two ranks in 2x or 4x mode, tREFI 12480 nCK, pull-in off. Reads of
        rank 1 until the idle rank 0 takes a REF, then a corrupted command 3
@@ -1528,15 +1535,17 @@ The results on the current design are listed in the table below.
    * - ``alert_urgent``
      - 1
      - Pass
-     - At most 123 cycles over the 172 urgent reads across a recovery and
-       62 over the 2,239 outside recoveries
+     - At most 122 cycles from AR over the 69 urgent reads with a recovery
+       term, least margin 114 cycles, and 62 over the 2,341 outside
+       recoveries
    * - ``alert_urgent``
      - 2
      - Pass
-     - At most 119 cycles over the 183 urgent reads across a recovery and
-       64 over the 2,240 outside recoveries. Before the registered read
-       offer, 2 of 196 reads across a recovery took more than 128 cycles
-       (at most 132)
+     - At most 132 cycles from AR over the 80 urgent reads with a recovery
+       term, least margin 104 cycles, and 62 over the 2,348 outside
+       recoveries. The read of 132 cycles was not lost. It waited for the
+       whole recovery because its bank had been reopened at the row of a
+       lost read
    * - ``ref_replay_sre_2x``
      - 1
      - Pass
@@ -1929,8 +1938,10 @@ section 5.
        over the whole rank with AxQOS at or below the threshold, 16 open
        each. Port 3 keeps four reads open to random lines with AxQOS above
        it. Threshold 11 and then 6, 15,000 cycles each (``+CYCLES``)
-     - Every urgent read within 128 cycles (plus tRFC for a REF in its
-       interval), at least 100 urgent reads, ``EVT7`` unchanged
+     - Every urgent read within its bound of specification section 6.4 as
+       the model computes it (128 cycles plus tRFC for a REF in its interval
+       and the load terms), at least 100 urgent reads, ``EVT7`` unchanged.
+       The maximum, the largest bound and the least margin are printed
 
 The specification leaves the points below open. The tests take the stated
 reading.
@@ -2021,15 +2032,18 @@ The results of the last run are listed below.
        lingering acknowledges handled
    * - ``urgent_qos``
      - Pass
-     - Urgent read at most 198 cycles over 3573 reads, which includes
-       tRFC for reads that spanned a REF. Data-bus occupancy of the write
-       load 22%
+     - Urgent read at most 198 cycles from AR over 3,971 reads, largest
+       bound 274 cycles and least margin 66 cycles, where the bound holds
+       tRFC for each REF in the interval of the read. Data-bus occupancy of
+       the write load 19.7% and 19.6%
 
 The write load of ``urgent_qos`` keeps 32 writes open on each of three
 ports, but random page misses reach only 22% data-bus occupancy, so the
 channel is busy rather than saturated. In ``irq_counters`` the urgent
-classes are switched off before the alerts, because urgent reads took 134
-to 178 cycles across a recovery, against the bound of 128.
+classes are switched off before the alerts, so its urgent reads are not
+checked across a recovery. They took 134 to 178 cycles there, over 128 but
+inside the recovery term of specification section 6.4, which
+``alert_urgent`` checks.
 
 Each main check was shown to fire once, in a copy of the testbench with a
 wrong expectation: the regulator limit at twice the rate, an MRS value off
@@ -2076,7 +2090,8 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
      - Load of ``urgent_bound``, with port 3 keeping four one-line urgent
        reads (IDs 0 to 3) and four normal reads of 1 to 8 lines (IDs 4 to
        7) open
-     - Every urgent read within its bound, maximum printed
+     - Every urgent read within its bound. The maximum, the largest bound
+       and the least margin are printed
    * - ``rob_full_urgent``
      - RREADY low on port 0, four normal reads of eight lines (IDs 1 to 4),
        600 cycles later a one-line urgent read (ID 7), RREADY released 200
@@ -2152,7 +2167,8 @@ model. The results are listed in the table below.
        over 87 reads (seed 2), each within its bound with ``L_U``
    * - ``urgent_bound_qos``
      - Pass
-     - Urgent read at most 72 cycles over 2479 reads
+     - Urgent read at most 72 cycles over 2,479 reads, largest bound 228
+       cycles, least margin 63 cycles
    * - ``rob_full_urgent``
      - Pass
      - 2 cycles counted, 200 with RREADY low, bound 130

@@ -33,9 +33,24 @@ class tb_ref_model;
   int             qos_thresh                       = 11;
   bit             interleave_off                   [4];
 
+  // Alert recovery term of the urgent bound, controller cycles
+  int             alert_window                     = 10;
+  int             alert_quiet                      = 52;
+  int             rp_cycles                        = 6;
+  int             mod_cycles                       = 6;
+  int             rcd_cycles                       = 6;
+  int             faw_cycles                       = 9;
+  int             ranks                            = 1;
+  longint         alert_samples      [$];
+
   // Results
   longint         max_read_latency;
   longint         max_urgent_latency;
+  longint         max_urgent_bound;
+  longint         min_urgent_margin                = 1 << 30;
+  int unsigned    urgent_alert_reads;
+  int unsigned    urgent_promoted_reads;
+  int unsigned    urgent_promoted_lines;
   longint         max_write_latency;
   int unsigned    urgent_reads;
   int unsigned    reads_checked;
@@ -62,6 +77,11 @@ class tb_ref_model;
   // Line requests in the order of their address handshakes
   bit             trace_on;
   tb_trace_t      trace              [$];
+
+  // Reads of each line from their address handshake until well after
+  // their completion, and the lines promoted ahead of the last urgent read
+  tb_axi_txn      line_reads         [bit [29:0]][$];
+  int             promoted_lines;
 
   function new(tb_addr_map map);
     this.map = map;
@@ -170,6 +190,7 @@ class tb_ref_model;
     note_request(txn);
     note_lend(txn);
     if (txn.decerr || txn.segments.size() == 0) return;
+    note_line_reads(txn);
     where = map.decode(txn.segments[0].line);
     zq_mark[txn.uid]     = zq_seen[where.rank];
     update_mark[txn.uid] = update_high;
@@ -251,14 +272,57 @@ class tb_ref_model;
     end
   endfunction
 
+  function void note_line_reads(tb_axi_txn txn);
+    bit [29:0] line;
+    foreach (txn.segments[s]) begin
+      line = txn.segments[s].line;
+      while (line_reads.exists(line) && line_reads[line].size() > 0 &&
+             line_reads[line][0].t_done >= 0 && txn.t_addr - line_reads[line][0].t_done > 100_000)
+        void'(line_reads[line].pop_front());
+      line_reads[line].push_back(txn);
+    end
+  endfunction
+
+  // First cycle in which a read is urgent or lent the class, -1 if never.
+  // Besides the lends of its port and ID, a read is lent the class by every
+  // younger read of one of its lines that is urgent or lent while the read
+  // is still outstanding. Entry order stands in for queue order, and reads
+  // that enter in the same cycle lend to each other, which can only widen
+  // the bound.
+  function longint lend_time(tb_axi_txn read, int depth);
+    tb_axi_txn younger;
+    longint    earliest;
+    longint    from;
+    bit [29:0] line;
+    earliest = read.t_lent;
+    if (depth > 4) return earliest;
+    foreach (read.segments[s]) begin
+      line = read.segments[s].line;
+      if (!line_reads.exists(line)) continue;
+      foreach (line_reads[line][i]) begin
+        younger = line_reads[line][i];
+        if (younger == read || younger.dropped || younger.t_entry < read.t_entry) continue;
+        from = lend_time(younger, depth + 1);
+        if (from < 0) continue;
+        if (from < younger.t_entry) from = younger.t_entry;
+        if (read.t_done >= 0 && read.t_done <= from) continue;
+        if (earliest < 0 || from < earliest) earliest = from;
+      end
+    end
+    return earliest;
+  endfunction
+
   // Lines of every read of the channel that entered its port tables no later
   // than the urgent read, was still outstanding then, and was urgent or lent
-  // at some time before the urgent read completed. Reads of its own port and
-  // ID are left out, because B_old already holds them.
+  // at some time before the urgent read completed, whether by its port and
+  // ID or by a line. Reads of its own port and ID are left out, because
+  // B_old already holds them.
   function int urgent_lines_ahead(tb_axi_txn txn);
     tb_axi_txn other;
+    longint    lent;
     int        lines;
-    lines = 0;
+    lines          = 0;
+    promoted_lines = 0;
     foreach (port_txns[p]) begin
       foreach (port_txns[p][i]) begin
         other = port_txns[p][i];
@@ -266,10 +330,14 @@ class tb_ref_model;
         if (other.port == txn.port && other.id == txn.id) continue;
         if (other.t_entry < 0 || other.t_entry > txn.t_entry) continue;
         if (other.t_done >= 0 && other.t_done <= txn.t_entry) continue;
-        if (other.t_lent < 0 || (txn.t_done >= 0 && other.t_lent >= txn.t_done)) continue;
+        lent = lend_time(other, 0);
+        if (lent < 0 || (txn.t_done >= 0 && lent >= txn.t_done)) continue;
         lines += other.lines();
+        if (other.t_lent < 0 || (txn.t_done >= 0 && other.t_lent >= txn.t_done))
+          promoted_lines += other.lines();
       end
     end
+    if (promoted_lines != 0) hit("urgent load counts reads promoted by their line");
     return lines;
   endfunction
 
@@ -310,6 +378,30 @@ class tb_ref_model;
     high  = update_high - update_mark[txn.uid];
     if (high > 0) extra += 32 + high;
     if (extra > 0) hit("urgent bound extended by ZQCS or update");
+    return extra;
+  endfunction
+
+  // Cycles that one alert recovery adds to the bound of an urgent read
+  function longint alert_recovery_cycles();
+    return longint'(2 * alert_window + alert_quiet + ranks - 1 + rp_cycles + mod_cycles +
+                    rcd_cycles + faw_cycles * ((alert_window - 1) / 4));
+  endfunction
+
+  function void note_alert(longint cycle);
+    alert_samples.push_back(cycle);
+  endfunction
+
+  // One recovery term for every alert sample from which the read is
+  // outstanding within the recovery time
+  function longint alert_term(tb_axi_txn txn, bit count = 1'b1);
+    longint recovery;
+    longint extra;
+    recovery = alert_recovery_cycles();
+    extra    = 0;
+    foreach (alert_samples[a])
+    if (alert_samples[a] <= txn.t_done && alert_samples[a] + recovery >= txn.t_entry)
+      extra += recovery;
+    if (extra > 0 && count) hit("urgent bound extended by an alert recovery");
     return extra;
   endfunction
 
@@ -506,6 +598,7 @@ class tb_ref_model;
   function void on_read_done(tb_axi_txn txn, longint latency);
     longint bound;
     longint counted;
+    longint recovery;
     int     beats_r;
 
     if (txn.decerr) begin
@@ -526,10 +619,16 @@ class tb_ref_model;
     // Bounds count from the entry into the port tables, not from the handshake
     counted = latency - (txn.t_entry - txn.t_addr);
     beats_r = interleave_off[txn.port] ? txn.beats_r_burst : txn.beats_r_line;
+    recovery = 0;
+    if (txn.urgent && txn.lines() == 1 && urgent_checked) recovery = alert_term(txn);
     if (txn.urgent && txn.lines() == 1 && urgent_checked) begin
       bound = urgent_bound + urgent_allowance(txn) + urgent_load_term(txn) + txn.beats_old +
-          txn.beats_urgent + beats_r;
+          txn.beats_urgent + beats_r + recovery;
       if (txn.beats_old + txn.beats_urgent + beats_r != 0) hit("urgent bound extended");
+      if (promoted_lines != 0) begin
+        urgent_promoted_reads++;
+        urgent_promoted_lines += promoted_lines;
+      end
     end else begin
       bound = ((txn.lines() + 27) / 28) * (age_read + 1024) + 2 * txn.lines() +
           txn.beats_r_burst + txn.beats_normal;
@@ -556,6 +655,11 @@ class tb_ref_model;
     if (txn.urgent && txn.lines() == 1) begin
       urgent_reads++;
       if (latency > max_urgent_latency) max_urgent_latency = latency;
+    end
+    if (txn.urgent && txn.lines() == 1 && urgent_checked) begin
+      if (bound > max_urgent_bound) max_urgent_bound = bound;
+      if (bound - counted < min_urgent_margin) min_urgent_margin = bound - counted;
+      if (recovery != 0) urgent_alert_reads++;
     end
     reads_checked++;
     zq_mark.delete(txn.uid);

@@ -69,6 +69,8 @@ task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit expect_error = 1'
   op.addr  = addr;
   op.wdata = data;
   reg_access(op, expect_error);
+  if (addr == RegAlert && !expect_error && data[7:0] >= 2 && data[7:0] <= 18)
+    model.alert_window = int'(data[7:0]);
 endtask
 
 task automatic reg_read_at(bit [11:0] addr, output bit [31:0] data, output longint when,
@@ -120,6 +122,14 @@ function automatic void set_config(tb_dram_cfg_t cfg, tb_ctrl_t settings);
   model.qos_en = (settings.qos_en != 0);
   model.qos_thresh = settings.qos_thresh;
   model.rfc_cycles = (rfc(cfg) + 3) / 4;
+  model.rp_cycles = (cfg.rp + 3) / 4;
+  model.mod_cycles = (cfg.mod + 3) / 4;
+  model.rcd_cycles = (cfg.rcd + 3) / 4;
+  model.faw_cycles = (cfg.faw + 3) / 4;
+  model.ranks = 1 + (cfg.two_ranks != 0);
+
+  // The testbench PHY has no command or alert delay
+  model.alert_quiet = (cfg.par_alert_on + cfg.par_alert_pw_max - cfg.par_unknown + 6) / 4;
   foreach (model.regul_rate[p]) model.regul_rate[p] = 0;
   model.urgent_checked = (cfg.tck_ps == 625 && settings.age_urgent == 32 &&
                           settings.age_read == 1024 && settings.age_write == 2048);
@@ -137,6 +147,7 @@ task automatic reset_dut(int cycles = 8);
   @(posedge clk);
   #(Settle);
   rst_n = 1'b0;
+  model.alert_window = 10;
   repeat (cycles) @(posedge clk);
   #(Settle);
   rst_n = 1'b1;

@@ -34,6 +34,7 @@ always @(negedge clk) begin
     open = 0;
     foreach (master[p]) open += master[p].writes_open;
     alert_falls.push_back(longint'(tb_log::cycle));
+    model.note_alert(longint'(tb_log::cycle));
     alert_writes_open.push_back(open);
     tb_log::info($sformatf("ALERT_n low, %0d writes open", open));
   end

@@ -266,8 +266,8 @@ typedef struct {
 // The urgent_bound load with every urgent line first read by one or two of
 // the write ports in the normal class. The urgent read is sent a few cycles
 // after those reads entered their port tables, so it finds them queued and
-// lends them its class. The model applies the urgent bound to every urgent
-// read, and promoted reads are not counted in its L_U.
+// lends them its class. Every urgent read is held to its bound from the
+// model, whose L_U counts the reads promoted by a line.
 task automatic test_urgent_promote();
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
@@ -409,7 +409,12 @@ task automatic test_urgent_promote();
     end
     if (txn.bound > bound_max) bound_max = txn.bound;
     if (txn.bound - latency < margin) margin = txn.bound - latency;
-    if (latency > txn.bound) over++;
+    if (latency > txn.bound) begin
+      over++;
+      if (over <= 4)
+        tb_log::error($sformatf("urgent read took %0d cycles from entry, bound %0d: %s", latency,
+                                txn.bound, txn.text()));
+    end
     if (txn.bound == model.urgent_bound) begin
       plain++;
       if (latency > worst_plain) worst_plain = latency;
@@ -422,7 +427,10 @@ task automatic test_urgent_promote();
            worst, worst_bound, bound_max, margin, over);
   $display("MEASURE urgent reads with the plain bound of %0d cycles: %0d, max %0d cycles",
            model.urgent_bound, plain, worst_plain);
+  $display("MEASURE urgent reads with promoted reads counted in L_U: %0d, %0d promoted lines in all",
+           model.urgent_promoted_reads, model.urgent_promoted_lines);
   if (queued == 0) tb_log::error("no urgent read found a normal read of its line still queued");
+  if (model.urgent_promoted_reads == 0) tb_log::error("no promoted read was counted in L_U");
 endtask
 
 // =============================================================================

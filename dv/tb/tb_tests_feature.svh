@@ -1132,8 +1132,9 @@ task automatic test_urgent_qos();
   end
 
   read_event(EvtUrgent, urgent_after);
-  $display("MEASURE urgent reads by QoS, AR to last R: max %0d cycles over %0d reads (limit %0d)",
-           model.max_urgent_latency, model.urgent_reads, model.urgent_bound);
+  $display("MEASURE urgent reads by QoS, AR to last R: max %0d cycles over %0d reads, largest bound %0d, least margin %0d",
+           model.max_urgent_latency, model.urgent_reads, model.max_urgent_bound,
+           model.min_urgent_margin);
   if (model.urgent_reads < 100)
     tb_log::error($sformatf("only %0d urgent reads completed", model.urgent_reads));
   if (!model.urgent_checked) tb_log::error("urgent bound not checked in this configuration");

@@ -103,8 +103,8 @@ task automatic test_s6_other_id();
   end
   ids_stop_load();
 
-  $display("MEASURE s6 urgent read of another ID, AR to last R: max %0d cycles (limit %0d + B_R)",
-           worst, model.urgent_bound);
+  $display("MEASURE s6 urgent read of another ID, AR to last R: max %0d cycles, largest bound %0d, least margin %0d",
+           worst, model.max_urgent_bound, model.min_urgent_margin);
 endtask
 
 // =============================================================================
@@ -230,8 +230,9 @@ task automatic test_urgent_bound_qos();
   end
   ids_stop_load();
 
-  $display("MEASURE urgent QoS read beside normal reads, AR to last R: max %0d cycles over %0d reads (limit %0d + B_old + B_U + B_R)",
-           model.max_urgent_latency, model.urgent_reads, model.urgent_bound);
+  $display("MEASURE urgent QoS read beside normal reads, AR to last R: max %0d cycles over %0d reads, largest bound %0d, least margin %0d",
+           model.max_urgent_latency, model.urgent_reads, model.max_urgent_bound,
+           model.min_urgent_margin);
   if (model.urgent_reads == 0) tb_log::error("no urgent read completed");
 endtask
 

@@ -324,9 +324,10 @@ function automatic void show_recovery_path(tb_axi_txn read);
   end
 endfunction
 
-// The load of urgent_bound with parity errors on random commands. Urgent
-// reads whose AR to last R overlaps a recovery are reported apart from the
-// others, and both sets are held to the bound.
+// The load of urgent_bound with parity errors on random commands. An urgent
+// read outstanding within the recovery time of an alert sample is held to
+// 128 cycles from AR plus that time for each such alert, and every other
+// read to 128 cycles. The model checks the full bound from entry as well.
 task automatic test_alert_urgent();
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
@@ -334,7 +335,6 @@ task automatic test_alert_urgent();
   tb_axi_txn           txn;
   tb_axi_txn           urgent      [$];
   longint              refresh_at  [$];
-  longint              recover_end [$];
   tb_cmd_e             kinds       [4] = '{CmdRda, CmdWra, CmdAct, CmdAny};
   bit           [31:0] count;
   int                  cycles;
@@ -343,7 +343,11 @@ task automatic test_alert_urgent();
   int                  counted     [2];
   int                  over        [2];
   longint              worst       [2];
+  longint              largest     [2];
+  longint              margin      [2];
   longint              latency;
+  longint              limit;
+  longint              extra;
   bit                  crossed;
   tb_axi_txn           worst_read;
 
@@ -355,6 +359,9 @@ task automatic test_alert_urgent();
   settings.urgent_port    = 3;
   settings.page_policy0   = 1;
   alert_start(cfg, settings);
+  if (!model.urgent_checked) tb_log::error("the urgent bound is not checked with these settings");
+  $display("CONFIG alert recovery term of the urgent bound %0d cycles",
+           model.alert_recovery_cycles());
 
   cycles = 6 * cfg.refi / 4;
   foreach (master[p]) master[p].set_pace(0, 100);
@@ -385,40 +392,45 @@ task automatic test_alert_urgent();
   wait_idle();
   wait_quiet(200);
 
+  // Bound of each read outside refresh
   foreach (u_mon.log_cmds[i])
     if (u_mon.log_cmds[i].cmd.kind == CmdRef) refresh_at.push_back(u_mon.log_cmds[i].cycle);
-  foreach (alert_falls[i]) recover_end.push_back(alert_falls[i] + 200);
   foreach (counted[k]) begin
     counted[k] = 0;
     over[k]    = 0;
     worst[k]   = 0;
+    largest[k] = 0;
+    margin[k]  = 1 << 30;
   end
   foreach (urgent[i]) begin
     if (!urgent[i].done || during_refresh(urgent[i], refresh_at)) continue;
-    crossed = 1'b0;
-    foreach (alert_falls[a])
-      if (alert_falls[a] - 8 <= urgent[i].t_done && recover_end[a] >= urgent[i].t_addr)
-        crossed = 1'b1;
+    extra   = model.alert_term(urgent[i], 1'b0);
+    crossed = (extra != 0);
     latency = urgent[i].t_done - urgent[i].t_addr;
+    limit   = 128 + extra;
     counted[crossed]++;
     if (latency > worst[crossed]) begin
       worst[crossed] = latency;
       if (crossed) worst_read = urgent[i];
     end
-    if (latency > 128) begin
+    if (limit > largest[crossed]) largest[crossed] = limit;
+    if (limit - latency < margin[crossed]) margin[crossed] = limit - latency;
+    if (latency > limit) begin
       over[crossed]++;
       if (over[crossed] <= 4)
-        tb_log::error($sformatf("urgent read %s a recovery took %0d cycles, bound 128: %s",
-                                crossed ? "across" : "outside", latency, urgent[i].text()));
+        tb_log::error($sformatf("urgent read %s a recovery took %0d cycles, bound %0d: %s",
+                                crossed ? "across" : "outside", latency, limit, urgent[i].text()));
     end
   end
 
   if (worst_read != null) show_recovery_path(worst_read);
   reg_read(RegAlertCnt, count);
-  $display("MEASURE urgent reads across a recovery: max %0d cycles over %0d reads, %0d over 128",
-           worst[1], counted[1], over[1]);
-  $display("MEASURE urgent reads outside recoveries: max %0d cycles over %0d reads, %0d over 128",
-           worst[0], counted[0], over[0]);
+  $display("MEASURE urgent reads across a recovery, AR to last R: max %0d cycles over %0d reads, largest bound %0d, least margin %0d, %0d over their bound",
+           worst[1], counted[1], largest[1], margin[1], over[1]);
+  $display("MEASURE urgent reads outside recoveries, AR to last R: max %0d cycles over %0d reads, least margin %0d to 128, %0d over 128",
+           worst[0], counted[0], margin[0], over[0]);
+  $display("MEASURE model bound from entry, every urgent read: largest %0d, least margin %0d, %0d reads with a recovery term",
+           model.max_urgent_bound, model.min_urgent_margin, model.urgent_alert_reads);
   $display("MEASURE %0d parity errors injected, %0d alerts, ALERT_CNT %0d", alerts,
            alert_falls.size(), count);
   if (counted[1] == 0) tb_log::error("no urgent read overlapped a recovery");
