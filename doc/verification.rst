@@ -1545,7 +1545,9 @@ The results on the current design are listed in the table below.
        term, least margin 104 cycles, and 62 over the 2,348 outside
        recoveries. The read of 132 cycles was not lost. It waited for the
        whole recovery because its bank had been reopened at the row of a
-       lost read
+       lost read. The figures of both seeds were measured while the model
+       took the recovery term at the reset window (108 cycles), and the
+       run with the programmed window of 8 (95 cycles) has not been made
    * - ``ref_replay_sre_2x``
      - 1
      - Pass
