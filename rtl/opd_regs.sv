@@ -4,6 +4,7 @@
 
 module opd_regs
   import opd_pkg::*;
+  import opd_regs_pkg::*;
 #(
   parameter type apb_req_t = opd_apb_req_t,
   parameter type apb_rsp_t = opd_apb_rsp_t
@@ -60,50 +61,7 @@ module opd_regs
   // Register map
   // ===========================================================================
 
-  // Read-write words, in offset order from TIM0 to MR6 and then the rest
   // verilog_format: off
-  localparam int unsigned WordTim0      = 0;
-  localparam int unsigned WordTim1      = 1;
-  localparam int unsigned WordTim2      = 2;
-  localparam int unsigned WordTim3      = 3;
-  localparam int unsigned WordTim4      = 4;
-  localparam int unsigned WordTim5      = 5;
-  localparam int unsigned WordTim6      = 6;
-  localparam int unsigned WordTim7      = 7;
-  localparam int unsigned WordTim8      = 8;
-  localparam int unsigned WordTim9      = 9;
-  localparam int unsigned WordLat       = 10;
-  localparam int unsigned WordTurn      = 11;
-  localparam int unsigned WordPhy       = 12;
-  localparam int unsigned WordPhase     = 13;
-  localparam int unsigned WordMap       = 14;
-  localparam int unsigned WordPage      = 15;
-  localparam int unsigned WordSched     = 16;
-  localparam int unsigned WordSched2    = 17;
-  localparam int unsigned WordQos       = 18;
-  localparam int unsigned WordAge0      = 19;
-  localparam int unsigned WordAge1      = 20;
-  localparam int unsigned WordRegul0    = 21;
-  localparam int unsigned WordRef       = 25;
-  localparam int unsigned WordZq        = 26;
-  localparam int unsigned WordPwr       = 27;
-  localparam int unsigned WordPwr2      = 28;
-  localparam int unsigned WordCtrlupd   = 29;
-  localparam int unsigned WordScrub     = 30;
-  localparam int unsigned WordScrubFrom = 31;
-  localparam int unsigned WordScrubTo   = 32;
-  localparam int unsigned WordFeat      = 33;
-  localparam int unsigned WordAlert     = 34;
-  localparam int unsigned WordOdt       = 35;
-  localparam int unsigned WordMr0       = 36;
-  localparam int unsigned WordInitWait  = 43;
-  localparam int unsigned WordMrsCmd    = 44;
-  localparam int unsigned WordIntEnable = 45;
-  localparam int unsigned WordChanFeat  = 46;
-  localparam int unsigned WordChanPhy   = 47;
-  localparam int unsigned NumWords      = 48;
-
-  localparam int unsigned NumMr         = 7;
   localparam int unsigned NumEvt        = 8;
 
   // Offsets of the other registers
@@ -687,125 +645,10 @@ module opd_regs
   // Configuration
   // ===========================================================================
 
-  always_comb begin
-    cfg_o                       = '0;
-
-    // Timing
-    cfg_o.tim.rcd               = word_q[WordTim0][7:0];
-    cfg_o.tim.rp                = word_q[WordTim0][15:8];
-    cfg_o.tim.ras               = word_q[WordTim0][23:16];
-    cfg_o.tim.rc                = word_q[WordTim0][31:24];
-    cfg_o.tim.rtp               = word_q[WordTim1][7:0];
-    cfg_o.tim.wr                = word_q[WordTim1][15:8];
-    cfg_o.tim.rrd_s             = word_q[WordTim1][23:16];
-    cfg_o.tim.rrd_l             = word_q[WordTim1][31:24];
-    cfg_o.tim.faw               = word_q[WordTim2][7:0];
-    cfg_o.tim.ccd_s             = word_q[WordTim2][15:8];
-    cfg_o.tim.ccd_l             = word_q[WordTim2][23:16];
-    cfg_o.tim.wtr_s             = word_q[WordTim2][31:24];
-    cfg_o.tim.wtr_l             = word_q[WordTim3][7:0];
-    cfg_o.tim.mrd               = word_q[WordTim3][15:8];
-    cfg_o.tim.mod               = word_q[WordTim3][23:16];
-    cfg_o.tim.cke               = word_q[WordTim3][31:24];
-    cfg_o.tim.xp                = word_q[WordTim4][7:0];
-    cfg_o.tim.zqcs              = word_q[WordTim4][15:8];
-    cfg_o.tim.cksre             = word_q[WordTim4][23:16];
-    cfg_o.tim.cksrx             = word_q[WordTim4][31:24];
-    cfg_o.tim.ckesr             = word_q[WordTim5][7:0];
-    cfg_o.tim.refi              = word_q[WordTim5][31:16];
-    cfg_o.tim.rfc1              = word_q[WordTim6][10:0];
-    cfg_o.tim.rfc2              = word_q[WordTim6][26:16];
-    cfg_o.tim.rfc4              = word_q[WordTim7][10:0];
-    cfg_o.tim.xs                = word_q[WordTim7][26:16];
-    cfg_o.tim.xsdll             = word_q[WordTim8][10:0];
-    cfg_o.tim.zqinit            = word_q[WordTim8][26:16];
-    cfg_o.tim.zqoper            = word_q[WordTim9][10:0];
-    cfg_o.tim.xpr               = word_q[WordTim9][26:16];
-
-    // Latencies and turnarounds
-    cfg_o.lat.cl                = word_q[WordLat][5:0];
-    cfg_o.lat.cwl               = word_q[WordLat][13:8];
-    cfg_o.lat.al                = word_q[WordLat][21:16];
-    cfg_o.lat.pl                = word_q[WordLat][27:24];
-    cfg_o.lat.rd_dbi_add        = word_q[WordLat][31:28];
-    cfg_o.lat.rtw               = word_q[WordTurn][7:0];
-    cfg_o.lat.rtr_rank          = word_q[WordTurn][15:8];
-    cfg_o.lat.wtw_rank          = word_q[WordTurn][23:16];
-    cfg_o.lat.wtr_rank          = word_q[WordTurn][31:24];
-
-    // PHY
-    cfg_o.phy.phy_wrlat         = word_q[WordPhy][5:0];
-    cfg_o.phy.rddata_en         = word_q[WordPhy][13:8];
-    cfg_o.phy.phy_rdlat         = word_q[WordPhy][19:16];
-    cfg_o.phy.rd_phase          = word_q[WordPhase][1:0];
-    cfg_o.phy.wr_phase          = word_q[WordPhase][3:2];
-    cfg_o.phy.act_phase         = word_q[WordPhase][5:4];
-    cfg_o.phy.pre_phase         = word_q[WordPhase][7:6];
-
-    // Geometry and pages
-    cfg_o.map.two_ranks         = word_q[WordMap][0];
-    cfg_o.map.row_sel           = word_q[WordMap][2:1];
-    cfg_o.map.bank_hash         = word_q[WordMap][4];
-    cfg_o.page.policy[0]        = opd_page_e'(word_q[WordPage][1:0]);
-    cfg_o.page.policy[1]        = opd_page_e'(word_q[WordPage][3:2]);
-    cfg_o.page.timer            = word_q[WordPage][31:16];
-
-    // Scheduling
-    cfg_o.sched.wr_hi_wm        = word_q[WordSched][6:0];
-    cfg_o.sched.wr_lo_wm        = word_q[WordSched][14:8];
-    cfg_o.sched.drain_min       = word_q[WordSched][22:16];
-    cfg_o.sched.drain_max       = word_q[WordSched][30:24];
-    cfg_o.sched.rank_run        = word_q[WordSched2][7:0];
-    cfg_o.qos.urgent_port       = word_q[WordQos][1:0];
-    cfg_o.qos.urgent_port_en    = word_q[WordQos][2];
-    cfg_o.qos.qos_thresh        = word_q[WordQos][7:4];
-    cfg_o.qos.qos_en            = word_q[WordQos][8];
-    cfg_o.qos.interleave_off    = word_q[WordQos][15:12];
-    cfg_o.age.urgent            = word_q[WordAge0][15:0];
-    cfg_o.age.read              = word_q[WordAge0][31:16];
-    cfg_o.age.write             = word_q[WordAge1][15:0];
-    cfg_o.age.scrub             = word_q[WordAge1][31:16];
-    for (int p = 0; p < NumPorts; p++) begin
-      cfg_o.regul[p].rate       = word_q[WordRegul0+p][7:0];
-      cfg_o.regul[p].burst      = word_q[WordRegul0+p][15:8];
-      cfg_o.regul[p].enable     = word_q[WordRegul0+p][16];
-    end
-
-    // Maintenance and power
-    cfg_o.refresh.enable        = word_q[WordRef][0];
-    cfg_o.refresh.mode          = opd_ref_mode_e'(word_q[WordRef][2:1]);
-    cfg_o.refresh.pull_in       = word_q[WordRef][3];
-    cfg_o.pwr.zq_interval       = word_q[WordZq][23:0];
-    cfg_o.pwr.zq_en             = word_q[WordZq][31];
-    cfg_o.pwr.pd_idle           = word_q[WordPwr][15:0];
-    cfg_o.pwr.sr_idle           = word_q[WordPwr][31:16];
-    cfg_o.pwr.pd_en             = word_q[WordPwr2][0];
-    cfg_o.pwr.sr_en             = word_q[WordPwr2][1];
-    cfg_o.pwr.ctrlupd_interval  = word_q[WordCtrlupd][23:0];
-    cfg_o.pwr.ctrlupd_en        = word_q[WordCtrlupd][31];
-    cfg_o.scrub.interval        = word_q[WordScrub][23:0];
-    cfg_o.scrub.enable          = word_q[WordScrub][31];
-    cfg_o.scrub.start           = word_q[WordScrubFrom][LineAddrW-1:0];
-    cfg_o.scrub.stop            = word_q[WordScrubTo][LineAddrW-1:0];
-
-    // Features and ODT
-    cfg_o.feat.wr_dbi           = word_q[WordFeat][0];
-    cfg_o.feat.rd_dbi           = word_q[WordFeat][1];
-    cfg_o.feat.parity           = word_q[WordFeat][2];
-    cfg_o.feat.alert_window     = word_q[WordAlert][7:0];
-    cfg_o.feat.alert_retry      = word_q[WordAlert][11:8];
-    for (int r = 0; r < MaxRanks; r++) begin
-      cfg_o.odt.wr[r]           = word_q[WordOdt][2*r+:MaxRanks];
-      cfg_o.odt.rd[r]           = word_q[WordOdt][4+2*r+:MaxRanks];
-    end
-
-    // Power-up waits and mode registers
-    cfg_o.init.reset_low        = word_q[WordInitWait][15:0];
-    cfg_o.init.cke_wait         = word_q[WordInitWait][31:16];
-    for (int k = 0; k < NumMr; k++) begin
-      cfg_o.mr[k] = word_q[WordMr0+k][MrW-1:0];
-    end
-  end
+  opd_regs_cfg u_cfg (
+    .words_i(word_q),
+    .cfg_o  (cfg_o)
+  );
 
   // ===========================================================================
   // Assertions

@@ -1,5 +1,6 @@
 rtl/opd_pkg.sv
 rtl/opd_ecc_pkg.sv
+rtl/opd_regs_pkg.sv
 rtl/opd_addr_map.sv
 rtl/opd_age_matrix.sv
 rtl/opd_age_pick.sv
@@ -24,6 +25,7 @@ rtl/opd_port_arb.sv
 rtl/opd_ram_1r1w.sv
 rtl/opd_rd_path.sv
 rtl/opd_rd_queue.sv
+rtl/opd_regs_cfg.sv
 rtl/opd_regs.sv
 rtl/opd_rob.sv
 rtl/opd_rr_pick.sv
