@@ -347,99 +347,29 @@ module opd_alert_replay
   // Rows to reopen
   // ===========================================================================
 
-  // The scan finds, for every bank, the first lost command that uses it. A
-  // bank whose first use is a CAS, or an ACT followed by a CAS to its row,
-  // gets that row opened again before the replay, so the replay does not
-  // wait tRCD record by record. A PRE, or a command that needs the rank
-  // closed, ends the search for its banks. A lost ACT that no lost CAS
-  // follows is not sent again, because its queue entry sees the recovery
-  // PREA and activates the row itself. Leaving it out keeps the reopen ACTs
-  // clear of tFAW.
-  logic [NumBanks-1:0]           seen_q;
-  logic [NumBanks-1:0]           open_q;
-  logic [NumBanks-1:0]           open_mc;
-  logic                          scan_cas_late;
-  logic [NumBanks-1:0]           need_q;
-  logic [NumBanks-1:0][RowW-1:0] need_row_q;
-  logic [NumBanks-1:0]           mc_closed;
-  logic [NumBanks-1:0]           seen_mc;
-  logic [NumBanks-1:0]           seen_act;
-  logic [   BankW-1:0]           scan_mc_bank;
-  logic [   BankW-1:0]           scan_act_bank;
-  logic [   BankW-1:0]           scan_cas_bank;
-  logic                          scan_act;
-  logic                          scan_cas;
-  logic [   BankW-1:0]           reopen_bank;
-  logic                          reopen_any;
-  logic                          reopen_clear;
-  logic                          reopen_drop;
-  logic [NumBanks-1:0]           need_left;
-  logic                          scan_rank_seen;
-  logic                          scan_mc_left;
-  logic                          scan_keep;
+  logic             scan_act;
+  logic             scan_keep;
+  logic             reopen_any;
+  logic [BankW-1:0] reopen_bank;
+  logic [ RowW-1:0] reopen_row;
+  logic             reopen_clear;
+  logic             reopen_drop;
+  logic             reopen_left;
 
-  always_comb begin
-    scan_mc_bank = {hist_bundle.mc.rank, hist_bundle.mc.bg, hist_bundle.mc.ba};
-    scan_act_bank = bank_index(hist_bundle.act.daddr);
-    scan_cas_bank = bank_index(hist_bundle.cas.daddr);
-
-    // Banks that the scanned maintenance command closes
-    mc_closed = '0;
-    if (scan_valid_q) begin
-      unique case (hist_bundle.mc.cmd)
-        McPre:   mc_closed[scan_mc_bank] = 1'b1;
-        McPrea, McRef, McMrs, McZqcs, McZqcl, McPde, McSre: begin
-          for (int b = 0; b < NumBanks; b++) begin
-            if (b / BanksPerRank == int'(hist_bundle.mc.rank)) begin
-              mc_closed[b] = 1'b1;
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    seen_mc = seen_q | mc_closed;
-
-    scan_act = scan_valid_q && hist_bundle.act.valid && !seen_mc[scan_act_bank];
-    seen_act = seen_mc;
-    if (scan_act) begin
-      seen_act[scan_act_bank] = 1'b1;
-    end
-
-    scan_cas = scan_valid_q && hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd) &&
-               !seen_act[scan_cas_bank];
-
-    // Rows opened by a first-use ACT and still open in the lost sequence
-    open_mc = open_q & ~mc_closed;
-    scan_cas_late = scan_valid_q && hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd) &&
-                    (open_mc[scan_cas_bank] || (scan_act && (scan_act_bank == scan_cas_bank)));
-
-    // Work left to the replay
-    scan_rank_seen = 1'b0;
-    for (int b = 0; b < NumBanks; b++) begin
-      if ((b / BanksPerRank == int'(hist_bundle.mc.rank)) && seen_q[b]) begin
-        scan_rank_seen = 1'b1;
-      end
-    end
-    unique case (hist_bundle.mc.cmd)
-      McNone, McPde, McPdx, McSre, McSrx: scan_mc_left = 1'b0;
-      McPre:                              scan_mc_left = seen_q[scan_mc_bank];
-      McPrea:                             scan_mc_left = scan_rank_seen;
-      default:                            scan_mc_left = 1'b1;
-    endcase
-    scan_keep = scan_mc_left || (hist_bundle.act.valid && !scan_act) ||
-                (hist_bundle.cas.valid && (hist_bundle.cas.kind != CasFwd));
-
-    reopen_bank = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if (need_q[b]) begin
-        reopen_bank = BankW'(b);
-      end
-    end
-  end
-
-  assign reopen_any = |need_q;
+  opd_alert_reopen u_reopen (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clear_i     (state_q == StLookup),
+    .scan_valid_i(scan_valid_q),
+    .scan_i      (hist_bundle),
+    .scan_act_o  (scan_act),
+    .scan_keep_o (scan_keep),
+    .any_o       (reopen_any),
+    .bank_o      (reopen_bank),
+    .row_o       (reopen_row),
+    .take_i      (reopen_clear),
+    .left_o      (reopen_left)
+  );
 
   // A bank that cannot take its ACT is left to the replay
   assign reopen_clear = (state_q == StReopen) && reopen_any && !mark_q &&
@@ -447,13 +377,6 @@ module opd_alert_replay
                          asleep[reopen_bank[BankW-1-:RankW]]);
 
   assign reopen_drop = reopen_clear && !offer.act.valid;
-
-  always_comb begin
-    need_left = need_q;
-    if (reopen_clear) begin
-      need_left[reopen_bank] = 1'b0;
-    end
-  end
 
   // ===========================================================================
   // Replay walk
@@ -609,7 +532,7 @@ module opd_alert_replay
         offer.act.daddr.rank = reopen_bank[BankW-1-:RankW];
         offer.act.daddr.bg   = reopen_bank[BgW+BaW-1-:BgW];
         offer.act.daddr.ba   = reopen_bank[BaW-1:0];
-        offer.act.daddr.row  = need_row_q[reopen_bank];
+        offer.act.daddr.row  = reopen_row;
       end
     end else if (rec_ok) begin
       if (part == PartMc) begin
@@ -709,7 +632,7 @@ module opd_alert_replay
         StWake:   state_d = step_any ? StWake : StPrea;
         StPrea:   state_d = step_any ? StPrea : StMrs;
         StMrs:    state_d = step_any ? StMrs : StReopen;
-        StReopen: state_d = ((|need_left) || reopen_drop) ? StReopen : StReplay;
+        StReopen: state_d = (reopen_left || reopen_drop) ? StReopen : StReplay;
         StReplay: begin
           if ((replay_ptr_q == lost_hi_q) || (record_done && !next_any)) begin
             state_d = sleep_any ? StSleep : StDone;
@@ -729,10 +652,6 @@ module opd_alert_replay
       quiet_q      <= '0;
       scan_valid_q <= 1'b0;
       scan_ptr_q   <= '0;
-      seen_q       <= '0;
-      open_q       <= '0;
-      need_q       <= '0;
-      need_row_q   <= '0;
       pending_q    <= '0;
       act_skip_q   <= '0;
       failures_q   <= '0;
@@ -767,43 +686,21 @@ module opd_alert_replay
         end
       end
 
-      // Reopen table
+      // Scan of the lost range
       scan_valid_q <= scan_read;
       if (scan_read) begin
         scan_ptr_q <= scan_ptr_q + 1'b1;
       end
       if (state_q == StLookup) begin
         scan_ptr_q <= lost_lo;
-        seen_q     <= '0;
-        open_q     <= '0;
-        need_q     <= '0;
         pending_q  <= '0;
       end else begin
-        seen_q <= seen_act;
-        open_q <= open_mc;
-        if (scan_cas) begin
-          seen_q[scan_cas_bank] <= 1'b1;
-        end
-        if (scan_act) begin
-          open_q[scan_act_bank]     <= 1'b1;
-          need_row_q[scan_act_bank] <= hist_bundle.act.daddr.row;
-        end
-        if (scan_cas) begin
-          need_q[scan_cas_bank]     <= 1'b1;
-          need_row_q[scan_cas_bank] <= hist_bundle.cas.daddr.row;
-        end
-        if (scan_cas_late) begin
-          need_q[scan_cas_bank] <= 1'b1;
-        end
         if (scan_valid_q) begin
           pending_q[scan_offset]  <= scan_keep;
           act_skip_q[scan_offset] <= scan_act;
         end
-        if (reopen_clear) begin
-          need_q[reopen_bank] <= 1'b0;
-          if (reopen_drop) begin
-            pending_q <= range_mask;
-          end
+        if (reopen_drop) begin
+          pending_q <= range_mask;
         end
         if (record_done) begin
           pending_q[cur_offset] <= 1'b0;

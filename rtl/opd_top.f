@@ -43,5 +43,6 @@ rtl/opd_refresh.sv
 rtl/opd_maint_rank.sv
 rtl/opd_maint.sv
 rtl/opd_scrub.sv
+rtl/opd_alert_reopen.sv
 rtl/opd_alert_replay.sv
 rtl/opd_top.sv

@@ -1,0 +1,200 @@
+// =============================================================================
+// opd_alert_reopen.sv : rows to reopen ahead of an alert replay
+// =============================================================================
+
+module opd_alert_reopen
+  import opd_pkg::*;
+(
+    input logic clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Start of a new lost range
+    input logic clear_i,
+
+    // Lost record read by the scan
+    input logic        scan_valid_i,
+    // Only the command fields of the record are used
+    // verilator lint_off UNUSEDSIGNAL
+    input opd_bundle_t scan_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Scan result for the replay walk
+    output logic scan_act_o,
+    output logic scan_keep_o,
+
+    // Next bank to reopen, cleared by take_i
+    output logic             any_o,
+    output logic [BankW-1:0] bank_o,
+    output logic [ RowW-1:0] row_o,
+    input  logic             take_i,
+    output logic             left_o
+);
+
+  // The scan finds, for every bank, the first lost command that uses it. A
+  // bank whose first use is a CAS, or an ACT followed by a CAS to its row,
+  // gets that row opened again before the replay, so the replay does not
+  // wait tRCD record by record. A PRE, or a command that needs the rank
+  // closed, ends the search for its banks. A lost ACT that no lost CAS
+  // follows is not sent again, because its queue entry sees the recovery
+  // PREA and activates the row itself. Leaving it out keeps the reopen ACTs
+  // clear of tFAW.
+  logic [NumBanks-1:0]           seen_q;
+  logic [NumBanks-1:0]           open_q;
+  logic [NumBanks-1:0]           open_mc;
+  logic                          scan_cas_late;
+  logic [NumBanks-1:0]           need_q;
+  logic [NumBanks-1:0][RowW-1:0] need_row_q;
+  logic [NumBanks-1:0]           mc_closed;
+  logic [NumBanks-1:0]           seen_mc;
+  logic [NumBanks-1:0]           seen_act;
+  logic [   BankW-1:0]           scan_mc_bank;
+  logic [   BankW-1:0]           scan_act_bank;
+  logic [   BankW-1:0]           scan_cas_bank;
+  logic                          scan_act;
+  logic                          scan_cas;
+  logic [   BankW-1:0]           reopen_bank;
+  logic [NumBanks-1:0]           need_left;
+  logic                          scan_rank_seen;
+  logic                          scan_mc_left;
+  logic                          scan_keep;
+
+  // ===========================================================================
+  // Scan of the lost records
+  // ===========================================================================
+
+  always_comb begin
+    scan_mc_bank = {scan_i.mc.rank, scan_i.mc.bg, scan_i.mc.ba};
+    scan_act_bank = bank_index(scan_i.act.daddr);
+    scan_cas_bank = bank_index(scan_i.cas.daddr);
+
+    // Banks that the scanned maintenance command closes
+    mc_closed = '0;
+    if (scan_valid_i) begin
+      unique case (scan_i.mc.cmd)
+        McPre:   mc_closed[scan_mc_bank] = 1'b1;
+        McPrea, McRef, McMrs, McZqcs, McZqcl, McPde, McSre: begin
+          for (int b = 0; b < NumBanks; b++) begin
+            if (b / BanksPerRank == int'(scan_i.mc.rank)) begin
+              mc_closed[b] = 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    seen_mc  = seen_q | mc_closed;
+
+    scan_act = scan_valid_i && scan_i.act.valid && !seen_mc[scan_act_bank];
+    seen_act = seen_mc;
+    if (scan_act) begin
+      seen_act[scan_act_bank] = 1'b1;
+    end
+
+    scan_cas = scan_valid_i && scan_i.cas.valid && (scan_i.cas.kind != CasFwd) &&
+               !seen_act[scan_cas_bank];
+
+    // Rows opened by a first-use ACT and still open in the lost sequence
+    open_mc = open_q & ~mc_closed;
+    scan_cas_late = scan_valid_i && scan_i.cas.valid && (scan_i.cas.kind != CasFwd) &&
+                    (open_mc[scan_cas_bank] || (scan_act && (scan_act_bank == scan_cas_bank)));
+
+    // Work left to the replay
+    scan_rank_seen = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if ((b / BanksPerRank == int'(scan_i.mc.rank)) && seen_q[b]) begin
+        scan_rank_seen = 1'b1;
+      end
+    end
+    unique case (scan_i.mc.cmd)
+      McNone, McPde, McPdx, McSre, McSrx: scan_mc_left = 1'b0;
+      McPre:                              scan_mc_left = seen_q[scan_mc_bank];
+      McPrea:                             scan_mc_left = scan_rank_seen;
+      default:                            scan_mc_left = 1'b1;
+    endcase
+    scan_keep = scan_mc_left || (scan_i.act.valid && !scan_act) ||
+                (scan_i.cas.valid && (scan_i.cas.kind != CasFwd));
+  end
+
+  assign scan_act_o  = scan_act;
+  assign scan_keep_o = scan_keep;
+
+  // ===========================================================================
+  // Reopen order
+  // ===========================================================================
+
+  always_comb begin
+    reopen_bank = '0;
+    for (int b = NumBanks - 1; b >= 0; b--) begin
+      if (need_q[b]) begin
+        reopen_bank = BankW'(b);
+      end
+    end
+  end
+
+  // Kept apart from the pick, which the taking ACT depends on
+  always_comb begin
+    need_left = need_q;
+    if (take_i) begin
+      need_left[reopen_bank] = 1'b0;
+    end
+  end
+
+  assign any_o  = |need_q;
+  assign bank_o = reopen_bank;
+  assign row_o  = need_row_q[reopen_bank];
+  assign left_o = |need_left;
+
+  // ===========================================================================
+  // Bank table
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q     <= '0;
+      open_q     <= '0;
+      need_q     <= '0;
+      need_row_q <= '0;
+    end else if (clear_i) begin
+      seen_q <= '0;
+      open_q <= '0;
+      need_q <= '0;
+    end else begin
+      seen_q <= seen_act;
+      open_q <= open_mc;
+      if (scan_cas) begin
+        seen_q[scan_cas_bank] <= 1'b1;
+      end
+      if (scan_act) begin
+        open_q[scan_act_bank]     <= 1'b1;
+        need_row_q[scan_act_bank] <= scan_i.act.daddr.row;
+      end
+      if (scan_cas) begin
+        need_q[scan_cas_bank]     <= 1'b1;
+        need_row_q[scan_cas_bank] <= scan_i.cas.daddr.row;
+      end
+      if (scan_cas_late) begin
+        need_q[scan_cas_bank] <= 1'b1;
+      end
+      if (take_i) begin
+        need_q[reopen_bank] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_take_needed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> need_q[reopen_bank]);
+
+  a_need_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (need_q & ~seen_q) == '0);
+`endif
+
+endmodule
