@@ -72,84 +72,40 @@ module opd_axi_rd_split
   localparam int unsigned CntW = 6;
   localparam int unsigned BurstCntW = BurstIdxW + 1;
 
-  typedef struct packed {
-    logic [LineAddrW-1:0] start_line;
-    logic [VisitW-1:0]    last_visit;
-    logic [WrapLineW-1:0] wrap_lines;
-    opd_axi_burst_e       burst;
-  } split_t;
-
   // ===========================================================================
   // Input register
   // ===========================================================================
 
-  logic   [         PageW-1:0] size_mask;
-  logic   [         PageW-1:0] aligned;
-  logic   [PageW-LineOffW-1:0] last_beat_line;
-  logic   [           PageW:0] wrap_bytes;
-  logic                        in_range;
-  split_t                      split_in;
+  logic                           take;
+  logic                           in_valid_q;
+  opd_axi_ax_t                    in_ar_q;
+  logic                           in_decerr_q;
+  logic           [LineAddrW-1:0] in_start_line;
+  logic           [   VisitW-1:0] in_last_visit;
+  logic           [WrapLineW-1:0] in_wrap_lines;
+  opd_axi_burst_e                 in_burst;
 
-  opd_line_range u_range (
-      .map_i     (map_i),
-      .line_i    (ar_i.addr[AxiAddrW-1:LineOffW]),
-      .in_range_o(in_range)
+  opd_axi_rd_in #(
+      .PageW    (PageW),
+      .VisitW   (VisitW),
+      .WrapLineW(WrapLineW)
+  ) u_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .map_i       (map_i),
+      .enable_i    (enable_i),
+      .ar_valid_i  (ar_valid_i),
+      .ar_i        (ar_i),
+      .ar_ready_o  (ar_ready_o),
+      .take_i      (take),
+      .in_valid_o  (in_valid_q),
+      .in_ar_o     (in_ar_q),
+      .in_decerr_o (in_decerr_q),
+      .start_line_o(in_start_line),
+      .last_visit_o(in_last_visit),
+      .wrap_lines_o(in_wrap_lines),
+      .burst_o     (in_burst)
   );
-
-  assign size_mask = ~(PageW'('1) << ar_i.size);
-  assign aligned = ar_i.addr[PageW-1:0] & ~size_mask;
-  assign last_beat_line = (PageW - LineOffW)'((aligned + (PageW'(ar_i.len) << ar_i.size)) >>
-                                               LineOffW);
-  assign wrap_bytes = ((PageW + 1)'(ar_i.len) + 1'b1) << ar_i.size;
-
-  always_comb begin
-    split_in.start_line = ar_i.addr[AxiAddrW-1:LineOffW];
-    split_in.burst      = ar_i.burst;
-    split_in.wrap_lines = '0;
-    unique case (ar_i.burst)
-      AxiBurstFixed: split_in.last_visit = ar_i.len;
-      AxiBurstWrap: begin
-        // A wrap that starts inside a line visits that line twice
-        if (wrap_bytes > (PageW + 1)'(LineBytes)) begin
-          split_in.wrap_lines = WrapLineW'((wrap_bytes >> LineOffW) - 1'b1);
-          split_in.last_visit = VisitW'(split_in.wrap_lines) + VisitW'(aligned[LineOffW-1:0] != '0);
-        end else begin
-          split_in.last_visit = '0;
-        end
-      end
-      default: begin
-        split_in.last_visit = VisitW'(last_beat_line - ar_i.addr[PageW-1:LineOffW]);
-      end
-    endcase
-  end
-
-  logic        ar_fire;
-  logic        take;
-  logic        in_valid_q;
-  opd_axi_ax_t in_ar_q;
-  split_t      in_split_q;
-  logic        in_decerr_q;
-
-  assign ar_ready_o = enable_i && (!in_valid_q || take);
-  assign ar_fire    = ar_valid_i && ar_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q  <= 1'b0;
-      in_ar_q     <= '0;
-      in_split_q  <= '0;
-      in_decerr_q <= 1'b0;
-    end else begin
-      if (ar_fire) begin
-        in_valid_q  <= 1'b1;
-        in_ar_q     <= ar_i;
-        in_split_q  <= split_in;
-        in_decerr_q <= !in_range;
-      end else if (take) begin
-        in_valid_q <= 1'b0;
-      end
-    end
-  end
 
   // ===========================================================================
   // Tables
@@ -293,63 +249,22 @@ module opd_axi_rd_split
   logic                 ucur_skip;
   logic                 ncur_skip;
 
-  // The head of the normal FIFO sits in a register of its own, with a
-  // one-hot copy, so that the offer reads the head burst without the FIFO
-  // read mux and the index decode in front of it
-  logic                 head_valid_q;
-  logic [BurstIdxW-1:0] head_q;
-  logic [   Bursts-1:0] head_hot_q;
-  logic                 head_load;
-  logic                 store_push;
-  logic                 store_pop;
-  logic                 store_full;
-  logic                 store_empty;
-  logic [BurstIdxW-1:0] store_head;
+  // The head of the normal FIFO is registered with a one-hot copy
+  logic [Bursts-1:0] head_hot_q;
 
-  // Unused FIFO status outputs are left open
-  // verilator lint_off PINCONNECTEMPTY
-  opd_fifo #(
-      .Width(BurstIdxW),
-      .Depth(Bursts)
-  ) u_normal_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (store_push),
-      .data_i (new_burst),
-      .full_o (store_full),
-      .pop_i  (store_pop),
-      .data_o (store_head),
-      .empty_o(store_empty),
-      .count_o()
+  opd_burst_fifo #(
+      .Bursts(Bursts)
+  ) u_normal (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (fifo_push),
+      .data_i    (new_burst),
+      .full_o    (fifo_full),
+      .pop_i     (fifo_pop),
+      .empty_o   (fifo_empty),
+      .head_o    (fifo_head),
+      .head_hot_o(head_hot_q)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign head_load  = fifo_push && (!head_valid_q || (fifo_pop && store_empty));
-  assign store_push = fifo_push && !head_load;
-  assign store_pop  = fifo_pop && !store_empty;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      head_q       <= '0;
-      head_hot_q   <= Bursts'(1);
-    end else begin
-      if (store_pop) begin
-        head_q     <= store_head;
-        head_hot_q <= Bursts'(1) << store_head;
-      end else if (head_load) begin
-        head_valid_q <= 1'b1;
-        head_q       <= new_burst;
-        head_hot_q   <= Bursts'(1) << new_burst;
-      end else if (fifo_pop) begin
-        head_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign fifo_head  = head_q;
-  assign fifo_empty = !head_valid_q;
-  assign fifo_full  = head_valid_q && store_full;
 
   // Cursor fields by one-hot select
   logic [LineAddrW-1:0] u_line;
@@ -504,7 +419,7 @@ module opd_axi_rd_split
   always_comb begin
     line = ({LineAddrW{from_u}} & u_line) |
            ({LineAddrW{from_n}} & n_line) |
-           ({LineAddrW{from_fresh}} & in_split_q.start_line);
+           ({LineAddrW{from_fresh}} & in_start_line);
     age = ({AgeW{from_u}} & u_age) | ({AgeW{from_n}} & n_age);
     offer_urgent = from_u || (from_n && ((b_id_urgent & head_hot_q) != '0)) ||
                    (from_fresh && fresh_cls);
@@ -525,9 +440,9 @@ module opd_axi_rd_split
     end else if (from_fresh) begin
       offer_burst = new_burst;
       visit       = '0;
-      last_visit  = in_split_q.last_visit;
-      wrap_lines  = in_split_q.wrap_lines;
-      burst       = in_split_q.burst;
+      last_visit  = in_last_visit;
+      wrap_lines  = in_wrap_lines;
+      burst       = in_burst;
     end
   end
 
@@ -767,11 +682,11 @@ module opd_axi_rd_split
         b_has_next_q[new_burst] <= 1'b0;
         b_urgent_q[new_burst] <= in_urgent;
         b_split_done_q[new_burst] <= fresh_done;
-        b_line_q[new_burst] <= fresh_grant ? next_line : in_split_q.start_line;
+        b_line_q[new_burst] <= fresh_grant ? next_line : in_start_line;
         b_visit_q[new_burst] <= VisitW'(fresh_grant);
-        b_last_visit_q[new_burst] <= in_split_q.last_visit;
-        b_wrap_lines_q[new_burst] <= in_split_q.wrap_lines;
-        b_burst_q[new_burst] <= in_split_q.burst;
+        b_last_visit_q[new_burst] <= in_last_visit;
+        b_wrap_lines_q[new_burst] <= in_wrap_lines;
+        b_burst_q[new_burst] <= in_burst;
         b_stamp_q[new_burst] <= now_q;
         b_epoch_q[new_burst] <= '0;
       end
@@ -826,29 +741,6 @@ module opd_axi_rd_split
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_ar_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> ar_i.size <= 3'($clog2(
-      AxiStrbW
-  )));
-
-  a_ar_burst_type :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_fire |-> ar_i.burst != 2'b11);
-
-  a_ar_wrap_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_fire && ar_i.burst == AxiBurstWrap |->
-      ar_i.len inside {8'd1, 8'd3, 8'd7, 8'd15});
-
-  // INCR bursts stay inside one 4 KB page
-  logic [AxiLenW+PageW:0] ar_last_byte;
-
-  assign ar_last_byte = (AxiLenW + PageW + 1)'(aligned) +
-                        ((AxiLenW + PageW + 1)'(ar_i.len) << ar_i.size);
-
-  a_ar_no_4k_cross :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_fire && ar_i.burst == AxiBurstIncr |-> ar_last_byte < (AxiLenW + PageW + 1)'(1 << PageW));
-
   // Table invariants
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !b_valid_q[new_burst]);
@@ -888,15 +780,9 @@ module opd_axi_rd_split
     grant && !from_fresh |->
       split_any_q[b_tid_q[offer_burst]] && (split_head_q[b_tid_q[offer_burst]] == offer_burst));
 
-  // One-hot copies of the cursors
+  // One-hot copy of the urgent cursor
   a_ucur_hot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ucur_hot_q == (Bursts'(1) << ucur_q));
-
-  a_head_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_hot_q == (Bursts'(1) << head_q));
-
-  a_head_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_empty |-> head_valid_q);
 
   a_grant_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_line_ready_i |-> rd_line_valid_o);
