@@ -88,16 +88,6 @@ module opd_rob
     logic                 decerr;
   } burst_t;
 
-  // Beat in flight from the ROB RAM to the output stage
-  typedef struct packed {
-    logic [AxiIdW-1:0] id;
-    opd_axi_resp_e     resp;
-    logic              last;
-    logic              poison;
-    logic              upper;
-    logic              zero;
-  } land_t;
-
   // ===========================================================================
   // Burst records
   // ===========================================================================
@@ -559,19 +549,11 @@ module opd_rob
   // Output stage occupancy
   // ===========================================================================
 
-  logic             out_valid_q;
-  logic             skid_valid_q;
-  opd_axi_r_t       out_q;
-  opd_axi_r_t       skid_q;
-  logic             land_valid_q;
-  land_t            land_q;
-  logic             r_pop;
-  logic       [1:0] kept;
-  logic       [1:0] settled;
+  logic       land_valid;
+  logic [1:0] kept;
+  logic [1:0] settled;
 
-  assign r_pop   = out_valid_q && r_ready_i;
-  assign kept    = 2'(out_valid_q) + 2'(skid_valid_q) - 2'(r_pop);
-  assign settled = kept + 2'(land_valid_q);
+  assign settled = kept + 2'(land_valid);
 
   // ===========================================================================
   // Beat issue
@@ -588,13 +570,13 @@ module opd_rob
 
   assign issue_ok = cur_valid_q && !preempt && (settled <= 2'd1);
   assign direct = pre_q && cur_valid_q && !preempt && !cur_rec_q.decerr && slot_ok_q &&
-                  slot_filled && (kept <= 2'd1) && !land_valid_q;
+                  slot_filled && (kept <= 2'd1) && !land_valid;
   assign issue_ram = issue_ok && !cur_rec_q.decerr && slot_ok_q && slot_filled && !direct;
   assign issue_zero = issue_ok && cur_rec_q.decerr;
 
   // Bypass the RAM when the awaited line arrives and nothing is ahead of it
   assign bypass     = cur_valid_q && !preempt && !cur_rec_q.decerr && slot_ok_q && !slot_filled && rret_hit &&
-                      (rret_i.tag.slot == slot_q) && !land_valid_q && (kept == 2'd0);
+                      (rret_i.tag.slot == slot_q) && !land_valid && (kept == 2'd0);
   assign bypass_two = bypass && !first_line_end;
 
   assign read_lower = issue_ram && !addr[LineOffW-1];
@@ -703,133 +685,34 @@ module opd_rob
   end
 
   // ===========================================================================
-  // Landing stage
+  // Landing stage and R output
   // ===========================================================================
 
-  land_t land_in;
-
-  always_comb begin
-    land_in.id     = cur_rec_q.id;
-    land_in.last   = (left == '0);
-    land_in.upper  = addr[LineOffW-1];
-    land_in.zero   = cur_rec_q.decerr;
-    land_in.poison = !cur_rec_q.decerr && poison_q[slot_q][addr[LineOffW-1]];
-    if (cur_rec_q.decerr) begin
-      land_in.resp = AxiRespDecErr;
-    end else if (land_in.poison) begin
-      land_in.resp = AxiRespSlvErr;
-    end else begin
-      land_in.resp = AxiRespOkay;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      land_valid_q <= 1'b0;
-      land_q       <= '0;
-    end else begin
-      land_valid_q <= issue_ram || issue_zero;
-      if (issue_ram || issue_zero) begin
-        land_q <= land_in;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Beats entering the output stage
-  // ===========================================================================
-
-  opd_axi_r_t       land_beat;
-  opd_axi_r_t       direct_beat;
-  opd_axi_r_t       bypass_first;
-  opd_axi_r_t       bypass_second;
-  opd_axi_r_t       enter_first;
-  logic       [1:0] enter_count;
-  logic             first_poison;
-  logic             second_poison;
-
-  always_comb begin
-    land_beat.id   = land_q.id;
-    land_beat.resp = land_q.resp;
-    land_beat.last = land_q.last;
-    land_beat.user = AxiUserW'(land_q.poison);
-    land_beat.data = land_q.zero ? '0 : ram_rdata[land_q.upper];
-  end
-
-  always_comb begin
-    direct_beat.id   = land_in.id;
-    direct_beat.resp = land_in.resp;
-    direct_beat.last = land_in.last;
-    direct_beat.user = AxiUserW'(land_in.poison);
-    direct_beat.data = pre_held_q ? pre_data_q : ram_rdata[land_in.upper];
-  end
-
-  assign first_poison  = rret_poison[addr[LineOffW-1]];
-  assign second_poison = rret_poison[next_addr[LineOffW-1]];
-
-  always_comb begin
-    bypass_first.id    = cur_rec_q.id;
-    bypass_first.data  = rret_i.data[addr[LineOffW-1]*HalfW+:HalfW];
-    bypass_first.resp  = first_poison ? AxiRespSlvErr : AxiRespOkay;
-    bypass_first.last  = (left == '0);
-    bypass_first.user  = AxiUserW'(first_poison);
-
-    bypass_second.id   = cur_rec_q.id;
-    bypass_second.data = rret_i.data[next_addr[LineOffW-1]*HalfW+:HalfW];
-    bypass_second.resp = second_poison ? AxiRespSlvErr : AxiRespOkay;
-    bypass_second.last = (left == AxiLenW'(1));
-    bypass_second.user = AxiUserW'(second_poison);
-  end
-
-  assign enter_first = land_valid_q ? land_beat : direct ? direct_beat : bypass_first;
-  assign enter_count = 2'(land_valid_q) + 2'(direct) + 2'(bypass) + 2'(bypass_two);
-
-  // ===========================================================================
-  // R output register and skid
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else begin
-      unique case (kept)
-        2'd0: begin
-          out_valid_q  <= (enter_count != 2'd0);
-          skid_valid_q <= (enter_count == 2'd2);
-        end
-        2'd1: begin
-          out_valid_q  <= 1'b1;
-          skid_valid_q <= (enter_count != 2'd0);
-        end
-        default: begin
-          out_valid_q  <= 1'b1;
-          skid_valid_q <= 1'b1;
-        end
-      endcase
-    end
-  end
-
-  // Beat payload is data and needs no reset
-  always_ff @(posedge clk_i) begin
-    unique case (kept)
-      2'd0: begin
-        out_q  <= enter_first;
-        skid_q <= bypass_second;
-      end
-      2'd1: begin
-        if (r_pop) begin
-          out_q <= skid_q;
-        end
-        skid_q <= enter_first;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign r_valid_o = out_valid_q;
-  assign r_o       = out_q;
+  opd_rob_out u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .land_i       (issue_ram || issue_zero),
+      .direct_i     (direct),
+      .bypass_i     (bypass),
+      .bypass_two_i (bypass_two),
+      .id_i         (cur_rec_q.id),
+      .decerr_i     (cur_rec_q.decerr),
+      .poison_i     (poison_q[slot_q][addr[LineOffW-1]]),
+      .upper_i      (addr[LineOffW-1]),
+      .next_upper_i (next_addr[LineOffW-1]),
+      .last_i       (left == '0),
+      .second_last_i(left == AxiLenW'(1)),
+      .ram_rdata_i  (ram_rdata),
+      .pre_held_i   (pre_held_q),
+      .pre_data_i   (pre_data_q),
+      .rret_data_i  (rret_i.data),
+      .rret_poison_i(rret_poison),
+      .land_valid_o (land_valid),
+      .kept_o       (kept),
+      .r_o          (r_o),
+      .r_valid_o    (r_valid_o),
+      .r_ready_i    (r_ready_i)
+  );
 
   // ===========================================================================
   // Assertions
@@ -939,9 +822,6 @@ module opd_rob
   a_park_resumes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q |-> cur_valid_q);
 
-  a_output_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (3'(kept) + 3'(enter_count)) <= 3'd2);
-
   logic [RobIdxW-1:0] pre_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -957,16 +837,10 @@ module opd_rob
     pre_q |-> cur_valid_q && (slot_q == pre_slot_q) && filled_q[slot_q]);
 
   a_direct_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) direct |-> !bypass && !land_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) direct |-> !bypass && !land_valid);
 
   a_bypass_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bypass |-> !issue_ram && !issue_zero);
-
-  a_r_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_valid_o && !r_ready_i |=> r_valid_o && $stable(
-      r_o
-  ));
 
   // Registered views of the burst on R
   a_cur_hot :
@@ -976,9 +850,6 @@ module opd_rob
     a_empty_flag :
     assert property (@(posedge clk_i) disable iff (!rst_ni) empty_q[b] == (held_q[b] == '0));
   end
-
-  a_skid_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> out_valid_q);
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ rtl/opd_rd_path.sv
 rtl/opd_rd_queue.sv
 rtl/opd_regs_cfg.sv
 rtl/opd_regs.sv
+rtl/opd_rob_out.sv
 rtl/opd_rob.sv
 rtl/opd_rr_pick.sv
 rtl/opd_sched_pick.sv
