@@ -1,10 +1,13 @@
 rtl/opd_pkg.sv
 rtl/opd_ecc_pkg.sv
+rtl/opd_regs_pkg.sv
 rtl/opd_addr_map.sv
 rtl/opd_age_matrix.sv
 rtl/opd_age_pick.sv
 rtl/opd_axi_beat_step.sv
 rtl/opd_axi_port.sv
+rtl/opd_burst_fifo.sv
+rtl/opd_axi_rd_in.sv
 rtl/opd_axi_rd_split.sv
 rtl/opd_axi_wr_split.sv
 rtl/opd_bank_timing.sv
@@ -24,7 +27,9 @@ rtl/opd_port_arb.sv
 rtl/opd_ram_1r1w.sv
 rtl/opd_rd_path.sv
 rtl/opd_rd_queue.sv
+rtl/opd_regs_cfg.sv
 rtl/opd_regs.sv
+rtl/opd_rob_out.sv
 rtl/opd_rob.sv
 rtl/opd_rr_pick.sv
 rtl/opd_sched_pick.sv
@@ -41,5 +46,6 @@ rtl/opd_refresh.sv
 rtl/opd_maint_rank.sv
 rtl/opd_maint.sv
 rtl/opd_scrub.sv
+rtl/opd_alert_reopen.sv
 rtl/opd_alert_replay.sv
 rtl/opd_top.sv
