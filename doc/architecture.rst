@@ -2046,24 +2046,40 @@ The constraints are listed in the table below. Every port other than
      - 50
      - 500
 
-The minimum input delay counts the clock insertion delay of the launching
-flop in the SoC, which sits behind a clock tree like the block's own. With a
-minimum of zero, hold repair at the fast corner buffered nearly every input
-and stopped at the buffer limit. ``rst_ni`` is timed as a data input because
-the integrator releases it synchronously. Before placement its paths are left
-out of the timing of ``make synth``, because the reset net is not yet
-buffered.
+The port delays count from the clock at the clock pin of one register of
+the block (the first that ``all_registers`` returns), not from the clock
+edge at ``clk_i``. The flops of the SoC that drive and sample the ports sit
+on the same clock tree as the block's own, so their clock arrives with the
+insertion delay of that tree. Before CTS the reference pin has the ideal
+clock, and synthesis and placement time the ports as from the clock edge.
+After CTS it carries the propagated insertion delay of each corner, so an
+input path is left with the skew between the reference and its capturing
+flop. With the delays counted from ``clk_i``, the fast-corner insertion
+delay plus the 50 ps uncertainty exceeded the 150 ps minimum input delay,
+and hold repair buffered nearly every input. A virtual clock with a fixed
+source latency cannot follow the insertion delay from one corner to the
+other. In ``opd_wr_path`` it runs from 172 ps to 278 ps at BC and from
+281 ps to 405 ps at WC.
+
+On ``opd_wr_path``, in a check by hand after the flow's CTS commands and
+before hold repair, no
+endpoint whose worst hold path starts at a port is within 20 ps of failing
+at either corner. All 4,015 endpoints below the 20 ps hold target at BC
+(178 of them below zero) start at registers of the unit, and the repair
+in CTS adds 7,418 buffers for them.
+
+``rst_ni`` is timed as a data input because the integrator releases it
+synchronously. Before placement its paths are left out of the timing of
+``make synth``, because the reset net is not yet buffered.
 
 Hold repair aims at 20 ps above zero, because the fast-corner hold slack of
-the units otherwise lands within a few picoseconds of zero. In the larger
-units the clock insertion delay at the fast corner (119 ps in ``opd_regs``,
-205 ps in ``opd_rd_queue``) plus the 50 ps uncertainty exceeds the minimum
-input delay, so hold repair buffers most input-to-register paths.
-The repair in CTS and global route may therefore use buffers up to half the
-instance count of the unit (``syn/repair_budget.tcl``). At the default share
-of 20% it stopped ``opd_regs`` and ``opd_alert_replay`` in CTS. Pins keep the
-default spacing of the flow. At one track apart the router met a metal
-spacing violation between the ``clk_i`` and ``rst_ni`` pins at the die edge.
+the units otherwise lands within a few picoseconds of zero. The repair in
+CTS and global route may use buffers up to half the instance count of the
+unit (``syn/repair_budget.tcl``). At the default share of 20% it stopped
+``opd_regs`` and ``opd_alert_replay`` in CTS while the port delays counted
+from ``clk_i``. Pins keep the default spacing of the flow. At one track
+apart the router met a metal spacing violation between the ``clk_i`` and
+``rst_ni`` pins at the die edge.
 
 8.2 Full-size synthesis
 -----------------------
