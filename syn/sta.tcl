@@ -67,5 +67,49 @@ foreach path_end $failing {
   set unit [unit_of [string range $pin 0 [expr {[string last / $pin] - 1}]]]
   puts $figures [format "endpoint %s %s %.1f" $unit $pin [expr {[$path_end slack] * 1e12}]]
 }
+
+# =============================================================================
+# Paths between units
+# =============================================================================
+
+# The unit layouts time each unit against the port budgets of the SDC, so a
+# path from a register of one unit to a register of another is timed only
+# here, with ideal wires. The worst paths of every endpoint within the window
+# are sorted into those inside one unit and those between two units. Paths
+# from or to a port of opd_top are timed by the budgets and left out.
+set window     400
+set per_end    4
+set near [find_timing_paths -path_delay max -group_path_count 10000000 \
+  -endpoint_path_count $per_end -unique_paths_to_endpoint -slack_max $window]
+
+proc pin_unit {pin} {
+  set name [get_full_name $pin]
+  if {[llength [get_ports -quiet $name]] > 0} {
+    return ""
+  }
+  return [unit_of [string range $name 0 [expr {[string last / $name] - 1}]]]
+}
+
+array set pair_worst {}
+array set pair_count {}
+foreach path_end $near {
+  set from_unit [pin_unit [get_property $path_end startpoint]]
+  set to_unit   [pin_unit [get_property $path_end endpoint]]
+  if {$from_unit eq "" || $to_unit eq ""} {
+    continue
+  }
+  set slack [expr {[$path_end slack] * 1e12}]
+  set key   "$from_unit $to_unit"
+  if {![info exists pair_worst($key)] || $slack < $pair_worst($key)} {
+    set pair_worst($key) $slack
+  }
+  incr pair_count($key)
+}
+
+puts $figures "section crossing"
+puts $figures [format "window %d %d" $window $per_end]
+foreach key [lsort [array names pair_worst]] {
+  puts $figures [format "pair %s %d %.1f" $key $pair_count($key) $pair_worst($key)]
+}
 puts $figures "end [llength $failing]"
 close $figures

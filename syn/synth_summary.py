@@ -12,6 +12,7 @@ PATTERNS = {
     "units": re.compile(r"^unit (\S+) (\d+) (-?\d+\.\d+)$"),
     "slack": re.compile(r"^worst (-?\d+\.\d+|INF|-INF)$"),
     "failing": re.compile(r"^endpoint (\S+) (\S+) (-?\d+\.\d+)$"),
+    "crossing": re.compile(r"^(?:window (\d+) (\d+)|pair (\S+) (\S+) (\d+) (-?\d+\.\d+))$"),
 }
 
 
@@ -57,6 +58,11 @@ def main():
         fail("worst slack missing")
     if closing is None or closing != len(sections["failing"]):
         fail("failing endpoint list incomplete")
+    windows = [row for row in sections["crossing"] if row[0] is not None]
+    if len(windows) != 1:
+        fail("path window of the crossing section missing")
+    window, per_end = int(windows[0][0]), int(windows[0][1])
+    pairs = [row[2:] for row in sections["crossing"] if row[2] is not None]
 
     # Group the failing endpoints
     failing = OrderedDict()
@@ -79,6 +85,23 @@ def main():
         f"Worst setup slack (ps)       {sections['slack'][0][0]}",
         f"Failing endpoints            {closing}",
     ]
+    # Worst slack inside one unit and between two units
+    inside = [float(slack) for src, dst, _count, slack in pairs if src == dst]
+    between = sorted(
+        ((float(slack), src, dst, int(count)) for src, dst, count, slack in pairs if src != dst)
+    )
+    lines += [
+        "",
+        f"Paths within {window} ps of the clock, worst {per_end} of each endpoint,"
+        " ports of opd_top left out",
+        f"Worst slack inside one unit (ps)   " + (f"{min(inside):.1f}" if inside else f"above {window}"),
+        f"Worst slack between units (ps)     " + (f"{between[0][0]:.1f}" if between else f"above {window}"),
+    ]
+    if between:
+        lines += ["", f"{'From unit':<24} {'To unit':<24} {'Paths':>8} {'Worst (ps)':>12}"]
+        for slack, src, dst, count in between[:25]:
+            lines.append(f"{src:<24} {dst:<24} {count:>8} {slack:>12.1f}")
+
     if failing:
         lines += ["", f"{'Unit':<28} {'Failing':>10} {'Worst (ps)':>12}"]
         for unit, (count, worst) in sorted(failing.items(), key=lambda item: item[1][1]):
