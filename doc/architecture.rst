@@ -599,9 +599,9 @@ read mode is left as soon as none can, and the write queue drains below the
 low watermark whenever no read waits. The watermark comparisons and the
 ``SCHED.drain_min`` and ``drain_max`` limits are registered a cycle ahead on
 the next counter values. A mode in which its own direction has issued no CAS
-for 64 cycles gives way to the other direction. The full entry and exit
-rules are given in section 6.1 of the Oropendola-DMC Interface
-Specification.
+for 64 cycles gives way to the other direction. Urgent reads count in this decision only once they are
+near their read CAS (section 4.4.1). The full entry and exit rules are given
+in section 6.1 of the Oropendola-DMC Interface Specification.
 
 A queued urgent entry claims its bank, which keeps the normal CAS commands of
 that bank out of its way. An urgent write chained behind an older write
@@ -625,6 +625,60 @@ the older entry in ``widx``, and the scheduler issues it as a ``CasFwd`` with
 forward path and sends no DRAM command. The merge then proceeds as for an RMW
 read. The older entry is pinned until its word has been read, and the two
 writes still reach the devices in insertion order.
+
+4.4.1 Urgent preemption
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An urgent read does not stop a write drain while it waits for its row. Its
+PRE and ACT are picked in either mode as soon as the timing checker allows
+them, ahead of every normal row command, and the claim on its bank keeps
+normal writes out of that bank. The drain goes on in the other banks until
+the urgent read is near its read CAS, and only then does the read take the
+bus. An urgent read whose row is already open is near at once, so it
+preempts the drain after the commands already in the bundle.
+
+The scheduler keeps nearness as one registered flag, ``near_q``. It is set
+in the cycle after any of the following holds:
+
+* an urgent read or an urgent RMW read is a row-hit CAS candidate of the
+  first stage;
+* the ACT of an urgent read or urgent RMW read is picked in this bundle or
+  was picked in one of the two bundles before it.
+
+The second term covers the two cycles between an ACT and the first
+candidate that shows the opened row. Because tRCD is shorter than the
+write-to-read turnaround at every DDR4 speed bin from 1600 to 3200, every
+write CAS after the urgent ACT would move the first possible read CAS later,
+so the ACT is the last point at which the drain must stop.
+
+While ``near_q`` is clear, the mode decision leaves urgent reads out. Its
+read presence and read level are then taken from the other read candidates
+of the previous cycle (normal, aged and scrub reads, forwards and every RMW
+read) in place of ``rd_any`` and ``rd_prio``. With only urgent reads waiting
+for their rows, read mode is therefore left, or write mode kept, as if the
+read queue held none of them, and no write slot is needed. While ``near_q``
+is set, the levels of the whole queue apply as before. An urgent read above
+the write level then ends write mode, and a normal write CAS is not picked
+for a rank that holds a prepared urgent read (``urgent_rd``). Normal reads
+keep their watermark batching, because their level is unchanged in either
+case.
+
+While an urgent read of a bank group waits for its row, a normal write CAS
+to that group loses the rank preference bit of the CAS key (``row_wait_q``,
+registered from the urgent miss candidates). The last writes before the
+read then tend to go to another bank group, so the read waits for tWTR_S
+instead of tWTR_L. This is a preference and not a block.
+
+The stop at the ACT is not exact. With the DDR4-3200 reset values (``PL`` of
+6 and the ``PHASE`` reset values) a read CAS can follow an ACT after 6
+cycles, but a write CAS after 8 cycles in another bank group and after 10
+cycles in the same group. A write in the ACT bundle therefore delays the
+urgent read by up to 2 or 4 cycles. The interface budget counts the 4
+cycles.
+
+The four registers are fed by the registered candidates and by the ACT pick
+of the bundle, so the mode decision gains only a 2:1 select on the read
+presence and level.
 
 4.5 Timing checker
 ------------------
