@@ -630,26 +630,33 @@ writes still reach the devices in insertion order.
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 An urgent read does not stop a write drain while it waits for its row. Its
-PRE and ACT are picked in either mode as soon as the timing checker allows
-them, ahead of every normal row command, and the claim on its bank keeps
-normal writes out of that bank. The drain goes on in the other banks until
-the urgent read is near its read CAS, and only then does the read take the
-bus. An urgent read whose row is already open is near at once, so it
+PRE and ACT are picked in either mode and during a write slot, as soon as
+the timing checker allows them, ahead of every normal row command. They
+wait only while maintenance holds the rank. The claim on its bank keeps
+normal writes out of that bank, and from the cycle after the read enters
+the queue until its row is open no ACT of a normal request goes to its rank
+(``urgent_act``), so the drain takes no tFAW slot that the urgent ACT needs.
+The drain goes on in the other banks until the urgent read is near its read
+CAS, and only then does the read take the bus. An urgent read whose row is already open is near at once, so it
 preempts the drain after the commands already in the bundle.
 
-The scheduler keeps nearness as one registered flag, ``near_q``. It is set
-in the cycle after any of the following holds:
+The scheduler keeps nearness as one registered flag, ``near_q``, over every
+pending urgent read. It is set in the cycle after any of the following
+holds:
 
 * an urgent read or an urgent RMW read is a row-hit CAS candidate of the
   first stage;
+* an urgent forward is a candidate, because it needs no DRAM command and
+  would otherwise lose the CAS key to every write;
 * the ACT of an urgent read or urgent RMW read is picked in this bundle or
   was picked in one of the two bundles before it.
 
-The second term covers the two cycles between an ACT and the first
-candidate that shows the opened row. Because tRCD is shorter than the
-write-to-read turnaround at every DDR4 speed bin from 1600 to 3200, every
-write CAS after the urgent ACT would move the first possible read CAS later,
-so the ACT is the last point at which the drain must stop.
+The last term covers the two cycles between an ACT and the first candidate
+that shows the opened row. Because tRCD is shorter than the write-to-read
+turnaround at every DDR4 speed bin from 1600 to 3200, every write CAS after
+the urgent ACT would move the first possible read CAS later. The drain
+therefore stops at the ACT at the latest. It does not stop earlier, because
+the cycle of the ACT is not known ahead of it.
 
 While ``near_q`` is clear, the mode decision leaves urgent reads out. Its
 read presence and read level are then taken from the other read candidates
@@ -658,10 +665,14 @@ read) in place of ``rd_any`` and ``rd_prio``. With only urgent reads waiting
 for their rows, read mode is therefore left, or write mode kept, as if the
 read queue held none of them, and no write slot is needed. While ``near_q``
 is set, the levels of the whole queue apply as before. An urgent read above
-the write level then ends write mode, and a normal write CAS is not picked
-for a rank that holds a prepared urgent read (``urgent_rd``). Normal reads
-keep their watermark batching, because their level is unchanged in either
-case.
+the write level then ends write mode, and no normal write CAS is picked in
+either mode. Aged and urgent writes are not stopped, and the aged-write slot
+is kept, because a paced urgent stream can leave no gap for a normal write.
+Normal reads keep their watermark batching, because their level is unchanged
+in either case. As for every mode change, the drain and run counters
+(``SCHED.drain_min``, ``drain_max`` and the 64-cycle guard) start again
+from zero when an urgent read ends a drain. The ``urgent_rd`` summary of the
+queues is no longer used.
 
 While an urgent read of a bank group waits for its row, a normal write CAS
 to that group loses the rank preference bit of the CAS key (``row_wait_q``,
@@ -670,14 +681,25 @@ read then tend to go to another bank group, so the read waits for tWTR_S
 instead of tWTR_L. This is a preference and not a block.
 
 The stop at the ACT is not exact. With the DDR4-3200 reset values (``PL`` of
-6 and the ``PHASE`` reset values) a read CAS can follow an ACT after 6
-cycles, but a write CAS after 8 cycles in another bank group and after 10
-cycles in the same group. A write in the ACT bundle therefore delays the
+6 and the ``PHASE`` reset values) a read CAS can follow its ACT after 6
+cycles, but it can follow a write CAS only after 8 cycles in another bank
+group and after 10 cycles in the same group. A write in the ACT bundle therefore delays the
 urgent read by up to 2 or 4 cycles. The interface budget counts the 4
 cycles.
 
-The four registers are fed by the registered candidates and by the ACT pick
-of the bundle, so the mode decision gains only a 2:1 select on the read
+The stop is global. After writes to one rank a read of the other rank waits
+only ``TURN.wtr_rank``, but read CAS issue only in read mode, so a drain of
+the other rank also ends at the urgent ACT.
+
+The checkable form of the rule, used by the tests, is this. While AGE
+leaves every write normal, no write command lies on the DFI after the bundle
+of a pending urgent read's ACT and before its RD, and the RD follows the ACT
+within 10 cycles at the DDR4-3200 reset values, plus 2 cycles for every
+other RD in between. While a lone urgent read waits for its ACT, no other
+ACT goes to its rank.
+
+The registers are fed by the registered candidates and by the ACT pick of
+the bundle, so the mode decision gains only a 2:1 select on the read
 presence and level.
 
 4.5 Timing checker

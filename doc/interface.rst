@@ -498,8 +498,11 @@ An urgent read that waits for its row therefore does not end a drain. Write
 commands continue in the other banks up to the bundle that carries the
 urgent read's ACT, or that first sees its row open, and stop in the next
 bundle. While an urgent read is near, no normal write command is issued, in
-either mode. While an urgent read of a bank group waits for
-its row, the drain prefers writes to the other bank groups.
+either mode, and aged and urgent writes keep their levels. While an urgent
+read of a bank group waits for its row, the drain prefers writes to the
+other bank groups, and from the cycle after the read enters the queue until
+its ACT, no ACT of a normal request goes to its rank. An urgent read served
+from the write queue is near from its entry.
 
 6.2 Ordering and outcomes
 -------------------------
