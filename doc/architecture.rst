@@ -702,6 +702,16 @@ The registers are fed by the registered candidates and by the ACT pick of
 the bundle, so the mode decision gains only a 2:1 select on the read
 presence and level.
 
+Under the load of acceptance B the drain gains little, because the urgent
+port keeps four reads outstanding and is served in about 31 cycles, so an
+urgent RD follows about every 8 cycles. Each RD costs the drain the
+turnarounds on both sides of it (about 11 cycles), and these windows
+overlap. ``urgent_bound`` (``make test``) measured a data-bus occupancy of
+23.0% to 23.5% on seeds 1, 2 and 4 with the change, against 19.1% and
+19.5% on seeds 4 and 1 before it. The largest urgent latencies were 66, 74
+and 70 cycles on seeds 1, 2 and 4, and 66 and 70 cycles on seeds 1 and 4
+before the change.
+
 4.5 Timing checker
 ------------------
 
