@@ -594,6 +594,8 @@ module opd_scheduler
                         (cand_i.wq_miss[r][g].prio == PrioAgedUrgent));
       end
     end
+    // An urgent forward needs read mode to win the CAS key, and no turnaround
+    near_d |= cand_i.fwd.valid && is_urgent(cand_i.fwd.prio);
     other_any_d |= cand_i.fwd.valid && !is_urgent(cand_i.fwd.prio);
     other_aged_d |= cand_i.fwd.valid && (cand_i.fwd.prio == PrioAged);
   end
@@ -860,12 +862,22 @@ module opd_scheduler
   logic [BankW-1:0] a_pre_bank;
   logic             a_cas_dram;
   logic             a_pre_valid;
+  logic             a_normal_write;
 
   assign a_cas_bank  = bank_index(pick_o.cas.daddr);
   assign a_act_bank  = bank_index(pick_o.act.daddr);
   assign a_pre_bank  = {pick_o.mc.rank, pick_o.mc.bg, pick_o.mc.ba};
   assign a_cas_dram  = pick_o.cas.valid && (pick_o.cas.kind != CasFwd);
   assign a_pre_valid = pick_o.mc.cmd == McPre;
+
+  always_comb begin
+    a_normal_write = 1'b0;
+    for (int c = 0; c < NumCas; c++) begin
+      if (cas_sel[c] && (cas_op[c] == QopWrite) && (cas_cand[c].prio == PrioNormal)) begin
+        a_normal_write = 1'b1;
+      end
+    end
+  end
 
   a_cas_act_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -916,6 +928,9 @@ module opd_scheduler
 
   a_gnt_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mnt_gnt_o));
+
+  a_near_no_normal_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) near_q |-> !a_normal_write);
 `endif
 
 endmodule
