@@ -707,10 +707,9 @@ port keeps four reads outstanding and is served in about 31 cycles, so an
 urgent RD follows about every 8 cycles. Each RD costs the drain the
 turnarounds on both sides of it (about 11 cycles), and these windows
 overlap. ``urgent_bound`` (``make test``) measured a data-bus occupancy of
-23.0% to 23.5% on seeds 1, 2 and 4 with the change, against 19.1% and
-19.5% on seeds 4 and 1 before it. The largest urgent latencies were 66, 74
-and 70 cycles on seeds 1, 2 and 4, and 66 and 70 cycles on seeds 1 and 4
-before the change.
+23.0% to 23.5% on its six seeds with the change, against 19.1% and 19.5%
+on seeds 4 and 1 before it. The largest urgent latency was 84 cycles (seed
+5), and 66 and 70 cycles on seeds 1 and 4 both before and after the change.
 
 4.5 Timing checker
 ------------------

@@ -606,7 +606,7 @@ question of the review about urgent forwards.
      - No target was taken from the 42% of the writes alone. The occupancy
        under the load is measured and printed beside the figure of the
        writes alone. The case was confirmed: 23.0% to 23.5% with the change
-       (seeds 1, 2 and 4)
+       on all six seeds
      - ``urgent_bound``
    * - J5
      - After writes to rank 0 a read of rank 1 waits only ``TURN.wtr_rank``
