@@ -590,7 +590,18 @@ order, the matrix holds the order among entries of the same rank and bank
 group, which is written at insertion because the group of an entry does not
 change while it is live. ``opd_age_pick`` first finds the highest key present
 in each group and then takes the oldest entry of that key, so every pick is a
-single AND-OR across the queue.
+single AND-OR across the queue. The full order holds one flop per pair of
+entries, above the diagonal, and the pair below the diagonal reads its
+inverse, because of two live entries exactly one is the older. At reset the
+same-slot rows are therefore loaded with the lower triangle, which agrees
+with the full order while every entry has the reset address.
+
+A candidate register takes its rank and bank group from its group and not
+from the selected entry. ``widx`` is selected per entry only for the forward
+and RMW candidates. A write CAS or write-queue miss candidate carries its own
+index there, because it has no older write of its line, and a read CAS or
+read miss candidate carries zero, because the write queue ignores
+``wq_idx`` on a read pick.
 
 The mode decision is one combinational step on the registered summary of
 the first stage (``rd_any``, ``wr_any`` and the highest class of each

@@ -19,12 +19,12 @@ module opd_rd_queue
     input logic [3:0]           urgent_first_i,
 
     // Insertion
-    input  logic                  ins_valid_i,
-    input  opd_rq_ins_t           ins_i,
+    input  logic                        ins_valid_i,
+    input  opd_rq_ins_t                 ins_i,
     input  opd_rd_lend_t [NumPorts-1:0] lend_i,
-    input  logic                  ins_hit_i,
-    input  logic                  ins_hit_fill_i,
-    output logic        [QIdxW:0] free_o,
+    input  logic                        ins_hit_i,
+    input  logic                        ins_hit_fill_i,
+    output logic         [     QIdxW:0] free_o,
 
     // Read written in the previous cycle and its CAM result
     output logic                 pend_valid_o,
@@ -41,7 +41,7 @@ module opd_rd_queue
     output logic       [QIdxW-1:0] war_idx_o,
 
     // Write chain of a read promoted after its forward probe
-    output opd_widx_t              chain_lend_o,
+    output opd_widx_t chain_lend_o,
 
     // Bank readiness and pick of this cycle. Rank readiness and the write
     // entry and mode of the pick are not needed here.
@@ -82,38 +82,38 @@ module opd_rd_queue
   // ===========================================================================
 
   // Flags are vectors over the entries, fields are arrays
-  logic         [  Depth-1:0] valid_q;
-  logic         [  Depth-1:0] hit_q;
-  logic         [  Depth-1:0] prep_q;
-  logic         [  Depth-1:0] fwd_q;
-  logic         [  Depth-1:0] fwd_ready_q;
-  logic         [  Depth-1:0] rar_q;
-  logic         [  Depth-1:0] newest_q;
-  logic         [  Depth-1:0] lent_q;
-  logic         [  Depth-1:0] aged_q;
-  logic         [  Depth-1:0] chain_sent_q;
-  logic         [  Depth-1:0] rar_sent_q;
-  opd_daddr_t                 daddr_q      [Depth];
-  opd_cls_e                   cls_q        [Depth];
-  logic         [  PortW-1:0] port_q       [Depth];
-  logic         [RobIdxW-1:0] slot_q       [Depth];
-  logic         [PortIdW-1:0] tid_q        [Depth];
-  logic         [  QIdxW-1:0] fwd_idx_q    [Depth];
-  logic         [  QIdxW-1:0] rar_idx_q    [Depth];
-  logic         [   AgeW-1:0] age_q        [Depth];
-  opd_age_cls_e               age_cls_q    [Depth];
+  logic         [   Depth-1:0] valid_q;
+  logic         [   Depth-1:0] hit_q;
+  logic         [   Depth-1:0] prep_q;
+  logic         [   Depth-1:0] fwd_q;
+  logic         [   Depth-1:0] fwd_ready_q;
+  logic         [   Depth-1:0] rar_q;
+  logic         [   Depth-1:0] newest_q;
+  logic         [   Depth-1:0] lent_q;
+  logic         [   Depth-1:0] aged_q;
+  logic         [   Depth-1:0] chain_sent_q;
+  logic         [   Depth-1:0] rar_sent_q;
+  opd_daddr_t                  daddr_q      [Depth];
+  opd_cls_e                    cls_q        [Depth];
+  logic         [   PortW-1:0] port_q       [Depth];
+  logic         [ RobIdxW-1:0] slot_q       [Depth];
+  logic         [ PortIdW-1:0] tid_q        [Depth];
+  logic         [   QIdxW-1:0] fwd_idx_q    [Depth];
+  logic         [   QIdxW-1:0] rar_idx_q    [Depth];
+  logic         [    AgeW-1:0] age_q        [Depth];
+  opd_age_cls_e                age_cls_q    [Depth];
 
-  logic                       pend_valid_q;
+  logic                        pend_valid_q;
   opd_rd_lend_t [NumPorts-1:0] lend_q;
-  logic         [  QIdxW-1:0] pend_idx_q;
-  opd_cls_e                   pend_cls_q;
-  logic         [  Depth-1:0] pend_line_q;
-  logic         [    QIdxW:0] free_q;
+  logic         [   QIdxW-1:0] pend_idx_q;
+  opd_cls_e                    pend_cls_q;
+  logic         [   Depth-1:0] pend_line_q;
+  logic         [     QIdxW:0] free_q;
 
-  logic         [  QIdxW-1:0] ins_idx;
-  logic         [  Depth-1:0] pend_vec;
-  logic                       picked;
-  logic         [  Depth-1:0] picked_vec;
+  logic         [   QIdxW-1:0] ins_idx;
+  logic         [   Depth-1:0] pend_vec;
+  logic                        picked;
+  logic         [   Depth-1:0] picked_vec;
 
   assign ins_idx    = first_free(valid_q);
   assign pend_vec   = pend_valid_q ? (Depth'(1) << pend_idx_q) : '0;
@@ -328,23 +328,23 @@ module opd_rd_queue
       pend_cls_q   <= ins_i.cls;
       pend_line_q  <= ins_line;
       if (ins_valid_i) begin
-        valid_q[ins_idx]     <= 1'b1;
-        daddr_q[ins_idx]     <= ins_i.daddr;
-        cls_q[ins_idx]       <= ins_i.cls;
-        port_q[ins_idx]      <= ins_i.port;
-        slot_q[ins_idx]      <= ins_i.slot;
-        tid_q[ins_idx]       <= ins_i.tid;
-        hit_q[ins_idx]       <= ins_hit_i;
-        prep_q[ins_idx]      <= ins_hit_i;
-        fwd_q[ins_idx]       <= 1'b0;
-        fwd_ready_q[ins_idx] <= 1'b0;
-        rar_q[ins_idx]       <= 1'b0;
-        newest_q[ins_idx]    <= 1'b0;
-        lent_q[ins_idx]      <= 1'b0;
+        valid_q[ins_idx]      <= 1'b1;
+        daddr_q[ins_idx]      <= ins_i.daddr;
+        cls_q[ins_idx]        <= ins_i.cls;
+        port_q[ins_idx]       <= ins_i.port;
+        slot_q[ins_idx]       <= ins_i.slot;
+        tid_q[ins_idx]        <= ins_i.tid;
+        hit_q[ins_idx]        <= ins_hit_i;
+        prep_q[ins_idx]       <= ins_hit_i;
+        fwd_q[ins_idx]        <= 1'b0;
+        fwd_ready_q[ins_idx]  <= 1'b0;
+        rar_q[ins_idx]        <= 1'b0;
+        newest_q[ins_idx]     <= 1'b0;
+        lent_q[ins_idx]       <= 1'b0;
         chain_sent_q[ins_idx] <= 1'b0;
         rar_sent_q[ins_idx]   <= 1'b0;
-        age_q[ins_idx]       <= ins_i.age;
-        aged_q[ins_idx]      <= 1'b0;
+        age_q[ins_idx]        <= ins_i.age;
+        aged_q[ins_idx]       <= 1'b0;
         unique case (ins_i.cls)
           ClsUrgent: age_cls_q[ins_idx] <= AgeClsUrgent;
           ClsScrub:  age_cls_q[ins_idx] <= AgeClsScrub;
@@ -362,19 +362,22 @@ module opd_rd_queue
   // Eligibility and priority
   // ===========================================================================
 
-  logic      [ Depth-1:0] urgent;
-  logic      [ Depth-1:0] dram;
-  logic      [ Depth-1:0] cas_elig;
-  logic      [ Depth-1:0] miss_elig;
-  logic      [ Depth-1:0] fwd_elig;
-  opd_prio_e              prio      [Depth];
-  logic      [GroupW-1:0] group     [Depth];
-  logic      [ Depth-1:0] older     [Depth];
-  logic      [ Depth-1:0] group_age [Depth];
-  logic      [       0:0] no_group  [Depth];
-  logic      [       2:0] cas_key   [Depth];
-  logic      [       2:0] miss_key  [Depth];
-  logic      [       2:0] fwd_key   [Depth];
+  logic      [   Depth-1:0] urgent;
+  logic      [   Depth-1:0] dram;
+  logic      [   Depth-1:0] cas_elig;
+  logic      [   Depth-1:0] miss_elig;
+  logic      [   Depth-1:0] fwd_elig;
+  opd_prio_e                prio       [Depth];
+  logic      [  GroupW-1:0] group      [Depth];
+  logic      [   Depth-1:0] older      [Depth];
+  logic      [   Depth-1:0] group_age  [Depth];
+  logic      [         0:0] no_group   [Depth];
+  logic      [         2:0] cas_key    [Depth];
+  logic      [         2:0] miss_key   [Depth];
+  logic      [         2:0] fwd_key    [Depth];
+  logic      [NumBanks-1:0] miss_ready;
+
+  assign miss_ready = ready_i.act | ready_i.pre;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -388,9 +391,7 @@ module opd_rd_queue
       no_group[i] = 1'b0;
       // Within a priority, entries whose bank is ready now come first
       cas_key[i] = {prio[i], ready_i.rd[bank_index(daddr_q[i])]};
-      miss_key[i] = {
-        prio[i], ready_i.act[bank_index(daddr_q[i])] || ready_i.pre[bank_index(daddr_q[i])]
-      };
+      miss_key[i] = {prio[i], miss_ready[bank_index(daddr_q[i])]};
       fwd_key[i] = {prio[i], 1'b0};
     end
   end
@@ -463,21 +464,30 @@ module opd_rd_queue
   // Candidate registers
   // ===========================================================================
 
+  // Rank and bank group are fixed by the slot and are not selected per
+  // entry. Only the forward candidate carries widx, because the write queue
+  // ignores it on a read pick.
   opd_qcand_t entry_cand[Depth];
+  opd_qcand_t group_cand[Depth];
   opd_qcand_t ins_cand;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      entry_cand[i]       = '0;
-      entry_cand[i].valid = 1'b1;
-      entry_cand[i].scrub = (cls_q[i] == ClsScrub);
-      entry_cand[i].prio  = prio[i];
-      entry_cand[i].age   = (|age_q[i][AgeW-1:AgeKeyW]) ? '1 : age_q[i][AgeKeyW-1:0];
-      entry_cand[i].idx   = QIdxW'(i);
-      entry_cand[i].widx  = fwd_idx_q[i];
-      entry_cand[i].port  = port_q[i];
-      entry_cand[i].slot  = slot_q[i];
-      entry_cand[i].daddr = daddr_q[i];
+      entry_cand[i]            = '0;
+      entry_cand[i].valid      = 1'b1;
+      entry_cand[i].scrub      = (cls_q[i] == ClsScrub);
+      entry_cand[i].prio       = prio[i];
+      entry_cand[i].age        = (|age_q[i][AgeW-1:AgeKeyW]) ? '1 : age_q[i][AgeKeyW-1:0];
+      entry_cand[i].idx        = QIdxW'(i);
+      entry_cand[i].widx       = fwd_idx_q[i];
+      entry_cand[i].port       = port_q[i];
+      entry_cand[i].slot       = slot_q[i];
+      entry_cand[i].daddr      = daddr_q[i];
+
+      group_cand[i]            = entry_cand[i];
+      group_cand[i].widx       = '0;
+      group_cand[i].daddr.rank = '0;
+      group_cand[i].daddr.bg   = '0;
     end
 
     ins_cand       = '0;
@@ -503,6 +513,17 @@ module opd_rd_queue
     return result;
   endfunction
 
+  // Group candidate with the slot fields put back
+  function automatic opd_qcand_t select_group(logic [Depth-1:0] sel, opd_qcand_t cand[Depth],
+                                              logic [GroupW-1:0] slot);
+    opd_qcand_t result;
+    result = select_cand(sel, cand);
+    if (|sel) begin
+      {result.daddr.rank, result.daddr.bg} = slot;
+    end
+    return result;
+  endfunction
+
   // The entry picked in this cycle is dropped from its slot. An empty slot
   // takes the read being written so that an idle read is picked next cycle.
   opd_qcand_grp_t cas_d;
@@ -515,7 +536,7 @@ module opd_rd_queue
       for (int g = 0; g < NumBg; g++) begin
         ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
 
-        cas_d[r][g] = select_cand(cas_sel[r*NumBg+g], entry_cand);
+        cas_d[r][g] = select_group(cas_sel[r*NumBg+g], group_cand, GroupW'(r * NumBg + g));
         if (picked && (cas_d[r][g].idx == ctl_i.rq_idx)) begin
           cas_d[r][g].valid = 1'b0;
         end
@@ -523,7 +544,7 @@ module opd_rd_queue
           cas_d[r][g] = ins_cand;
         end
 
-        miss_d[r][g] = select_cand(miss_sel[r*NumBg+g], entry_cand);
+        miss_d[r][g] = select_group(miss_sel[r*NumBg+g], group_cand, GroupW'(r * NumBg + g));
         if (picked && (miss_d[r][g].idx == ctl_i.rq_idx)) begin
           miss_d[r][g].valid = 1'b0;
         end

@@ -43,7 +43,7 @@ module opd_wr_queue
     output logic                   fwd_ready_o,
 
     // Chain of a forward source, lent the urgent class by a promoted read
-    input  opd_widx_t              chain_lend_i,
+    input opd_widx_t chain_lend_i,
 
     // Bank readiness and pick of this cycle, rank readiness unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -228,9 +228,9 @@ module opd_wr_queue
 
   // The line of the named source is registered first, and the chain is
   // matched a cycle later, so neither step adds to the probe path
-  logic             lend_valid_q;
-  opd_daddr_t       lend_daddr_q;
-  logic [Depth-1:0] lend_chain;
+  logic                   lend_valid_q;
+  opd_daddr_t             lend_daddr_q;
+  logic       [Depth-1:0] lend_chain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,7 +245,7 @@ module opd_wr_queue
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
       lend_chain[j] = lend_valid_q && valid_q[j] && cam_q[j] && !cas_done_q[j] &&
-                      same_line(daddr_q[j], lend_daddr_q);
+          same_line(daddr_q[j], lend_daddr_q);
     end
   end
 
@@ -419,19 +419,22 @@ module opd_wr_queue
   // Eligibility and priority
   // ===========================================================================
 
-  logic      [ Depth-1:0] urgent;
-  logic      [ Depth-1:0] live;
-  logic      [ Depth-1:0] wr_cas_elig;
-  logic      [ Depth-1:0] rmw_cas_elig;
-  logic      [ Depth-1:0] miss_elig;
-  logic      [ Depth-1:0] rmw_wait;
-  logic      [ Depth-1:0] wdb_elig;
-  opd_prio_e              prio         [Depth];
-  logic      [GroupW-1:0] group        [Depth];
-  logic      [ Depth-1:0] group_age    [Depth];
-  logic      [       2:0] wr_cas_key   [Depth];
-  logic      [       2:0] rmw_cas_key  [Depth];
-  logic      [       3:0] miss_key     [Depth];
+  logic      [   Depth-1:0] urgent;
+  logic      [   Depth-1:0] live;
+  logic      [   Depth-1:0] wr_cas_elig;
+  logic      [   Depth-1:0] rmw_cas_elig;
+  logic      [   Depth-1:0] miss_elig;
+  logic      [   Depth-1:0] rmw_wait;
+  logic      [   Depth-1:0] wdb_elig;
+  opd_prio_e                prio         [Depth];
+  logic      [  GroupW-1:0] group        [Depth];
+  logic      [   Depth-1:0] group_age    [Depth];
+  logic      [         2:0] wr_cas_key   [Depth];
+  logic      [         2:0] rmw_cas_key  [Depth];
+  logic      [         3:0] miss_key     [Depth];
+  logic      [NumBanks-1:0] miss_ready;
+
+  assign miss_ready = ready_i.act | ready_i.pre;
 
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
@@ -451,11 +454,7 @@ module opd_wr_queue
       wr_cas_key[j] = {prio[j], ready_i.wr[bank_index(daddr_q[j])]};
       rmw_cas_key[j] = {prio[j], ready_i.rd[bank_index(daddr_q[j])] || waw_q[j]};
       // Misses of the current direction come next
-      miss_key[j] = {
-        prio[j],
-        rmw_wait[j] ^ ctl_i.write_mode,
-        ready_i.act[bank_index(daddr_q[j])] || ready_i.pre[bank_index(daddr_q[j])]
-      };
+      miss_key[j] = {prio[j], rmw_wait[j] ^ ctl_i.write_mode, miss_ready[bank_index(daddr_q[j])]};
     end
   end
 
@@ -532,29 +531,43 @@ module opd_wr_queue
   // Candidate registers
   // ===========================================================================
 
+  // Rank and bank group are fixed by the slot and are not selected per
+  // entry. Write CAS and miss candidates have no chain dependency, so their
+  // widx is their own index, and only the RMW candidate selects it.
   opd_qcand_t entry_cand[Depth];
+  opd_qcand_t own_cand  [Depth];
 
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
-      entry_cand[j]       = '0;
-      entry_cand[j].valid = 1'b1;
-      entry_cand[j].rmw   = rmw_wait[j];
-      entry_cand[j].prio  = prio[j];
-      entry_cand[j].age   = (|age_q[j][AgeW-1:AgeKeyW]) ? '1 : age_q[j][AgeKeyW-1:0];
-      entry_cand[j].idx   = QIdxW'(j);
-      entry_cand[j].widx  = waw_q[j] ? waw_idx_q[j] : QIdxW'(j);
-      entry_cand[j].port  = port_q[j];
-      entry_cand[j].daddr = daddr_q[j];
+      entry_cand[j]            = '0;
+      entry_cand[j].valid      = 1'b1;
+      entry_cand[j].rmw        = rmw_wait[j];
+      entry_cand[j].prio       = prio[j];
+      entry_cand[j].age        = (|age_q[j][AgeW-1:AgeKeyW]) ? '1 : age_q[j][AgeKeyW-1:0];
+      entry_cand[j].idx        = QIdxW'(j);
+      entry_cand[j].widx       = waw_q[j] ? waw_idx_q[j] : QIdxW'(j);
+      entry_cand[j].port       = port_q[j];
+      entry_cand[j].daddr      = daddr_q[j];
+      entry_cand[j].daddr.rank = '0;
+      entry_cand[j].daddr.bg   = '0;
+
+      own_cand[j]              = entry_cand[j];
+      own_cand[j].widx         = '0;
     end
   end
 
-  function automatic opd_qcand_t select_cand(logic [Depth-1:0] sel, opd_qcand_t cand[Depth]);
+  // Group candidate with the slot fields put back
+  function automatic opd_qcand_t select_cand(logic [Depth-1:0] sel, opd_qcand_t cand[Depth],
+                                             logic [GroupW-1:0] slot);
     opd_qcand_t result;
     result = '0;
     for (int j = 0; j < Depth; j++) begin
       if (sel[j]) begin
         result |= cand[j];
       end
+    end
+    if (|sel) begin
+      {result.daddr.rank, result.daddr.bg} = slot;
     end
     return result;
   endfunction
@@ -570,9 +583,11 @@ module opd_wr_queue
   always_comb begin
     for (int r = 0; r < MaxRanks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        wr_cas_d[r][g]  = select_cand(wr_cas_sel[r*NumBg+g], entry_cand);
-        rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand);
-        miss_d[r][g]    = select_cand(miss_sel[r*NumBg+g], entry_cand);
+        wr_cas_d[r][g] = select_cand(wr_cas_sel[r*NumBg+g], own_cand, GroupW'(r * NumBg + g));
+        rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand, GroupW'(r * NumBg + g));
+        miss_d[r][g] = select_cand(miss_sel[r*NumBg+g], own_cand, GroupW'(r * NumBg + g));
+        wr_cas_d[r][g].widx = wr_cas_d[r][g].idx;
+        miss_d[r][g].widx = miss_d[r][g].idx;
         if (wq_picked && (wr_cas_d[r][g].idx == ctl_i.wq_idx)) begin
           wr_cas_d[r][g].valid = 1'b0;
         end
