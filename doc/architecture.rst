@@ -107,7 +107,7 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
-   * - ``Ranks`` of ``opd_scheduler``
+   * - ``Ranks`` of ``opd_scheduler`` and ``opd_cmd_queue``
      - 2
      - 1
      - Ranks whose candidate groups and page timers are built (unit-level
@@ -122,12 +122,16 @@ the timing checker and the alert history are sized by the 32 banks of two
 ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
-``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
-from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
-out of the three picks and its 16 banks get no idle timer, so the page timer
-never closes them. The ports keep their full width and the rank field of the
+``Ranks`` is a parameter of ``opd_scheduler`` and is not passed down from
+``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left out of
+the three picks and its 16 banks get no idle timer, so the page timer never
+closes them. The ports keep their full width and the rank field of the
 shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
-timing checker has a ``Ranks`` parameter of the same kind.
+timing checker has a ``Ranks`` parameter of the same kind, and so has
+``opd_cmd_queue``, which passes it to both queues. At ``Ranks`` 1 the queues
+build no first-stage pick and no candidate register for the second rank, its
+candidates read as zero, and its entries are never picked, except as
+forwards.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue

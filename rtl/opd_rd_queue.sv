@@ -6,7 +6,9 @@ module opd_rd_queue
   import opd_pkg::*;
 #(
     // At most RdqDepth, smaller only in the formal proofs
-    parameter int unsigned Depth = RdqDepth
+    parameter int unsigned Depth = RdqDepth,
+    // Ranks whose candidate groups are built, below MaxRanks only in layout
+    parameter int unsigned Ranks = MaxRanks
 ) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
@@ -110,10 +112,12 @@ module opd_rd_queue
   logic         [   Depth-1:0] pend_line_q;
   logic         [     QIdxW:0] free_q;
 
-  logic         [   QIdxW-1:0] ins_idx;
-  logic         [   Depth-1:0] pend_vec;
-  logic                        picked;
-  logic         [   Depth-1:0] picked_vec;
+  localparam int unsigned BuiltGroups = Ranks * NumBg;
+
+  logic [QIdxW-1:0] ins_idx;
+  logic [Depth-1:0] pend_vec;
+  logic             picked;
+  logic [Depth-1:0] picked_vec;
 
   assign ins_idx    = first_free(valid_q);
   assign pend_vec   = pend_valid_q ? (Depth'(1) << pend_idx_q) : '0;
@@ -375,6 +379,7 @@ module opd_rd_queue
   logic      [         2:0] cas_key    [Depth];
   logic      [         2:0] miss_key   [Depth];
   logic      [         2:0] fwd_key    [Depth];
+  logic      [   Depth-1:0] built;
   logic      [NumBanks-1:0] miss_ready;
 
   assign miss_ready = ready_i.act | ready_i.pre;
@@ -388,6 +393,7 @@ module opd_rd_queue
       miss_elig[i] = dram[i] && !rar_q[i] && !hit_q[i];
       fwd_elig[i] = valid_q[i] && fwd_q[i] && fwd_ready_q[i] && !pend_vec[i];
       group[i] = {daddr_q[i].rank, daddr_q[i].bg};
+      built[i] = int'(daddr_q[i].rank) < Ranks;
       no_group[i] = 1'b0;
       // Within a priority, entries whose bank is ready now come first
       cas_key[i] = {prio[i], ready_i.rd[bank_index(daddr_q[i])]};
@@ -414,18 +420,18 @@ module opd_rd_queue
   // First pick stage
   // ===========================================================================
 
-  logic [Depth-1:0] cas_sel [NumGroups];
-  logic [Depth-1:0] miss_sel[NumGroups];
-  logic [Depth-1:0] fwd_sel [        1];
+  logic [Depth-1:0] cas_sel [BuiltGroups];
+  logic [Depth-1:0] miss_sel[BuiltGroups];
+  logic [Depth-1:0] fwd_sel [          1];
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (cas_elig),
+      .elig_i (cas_elig & built),
       .key_i  (cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -434,12 +440,12 @@ module opd_rd_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_miss (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (miss_elig),
+      .elig_i (miss_elig & built),
       .key_i  (miss_key),
       .slot_i (group),
       .older_i(group_age),
@@ -532,7 +538,9 @@ module opd_rd_queue
   logic           ins_group_match;
 
   always_comb begin
-    for (int r = 0; r < MaxRanks; r++) begin
+    cas_d  = '0;
+    miss_d = '0;
+    for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
         ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
 
@@ -694,6 +702,10 @@ module opd_rd_queue
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
+    $fatal(1, "opd_rd_queue: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
+  end
 
 `ifndef SYNTHESIS
   a_ins_not_full :

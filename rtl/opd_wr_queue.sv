@@ -5,7 +5,9 @@
 module opd_wr_queue
   import opd_pkg::*;
 #(
-    parameter int unsigned Depth = WrqDepth
+    parameter int unsigned Depth = WrqDepth,
+    // Ranks whose candidate groups are built, below MaxRanks only in layout
+    parameter int unsigned Ranks = MaxRanks
 ) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
@@ -98,14 +100,14 @@ module opd_wr_queue
   logic         [Depth-1:0] lent_q;
   logic         [Depth-1:0] aged_q;
   logic         [Depth-1:0] link_full_q;
-  opd_daddr_t               daddr_q        [Depth];
-  logic         [PortW-1:0] port_q         [Depth];
-  logic         [QIdxW-1:0] waw_idx_q      [Depth];
-  logic         [QIdxW-1:0] war_idx_q      [Depth];
-  logic         [ AgeW-1:0] age_q          [Depth];
-  opd_age_cls_e             age_cls_q      [Depth];
-  logic         [ PinW-1:0] pins_q         [Depth];
-  logic         [      7:0] window_q       [Depth];
+  opd_daddr_t               daddr_q      [Depth];
+  logic         [PortW-1:0] port_q       [Depth];
+  logic         [QIdxW-1:0] waw_idx_q    [Depth];
+  logic         [QIdxW-1:0] war_idx_q    [Depth];
+  logic         [ AgeW-1:0] age_q        [Depth];
+  opd_age_cls_e             age_cls_q    [Depth];
+  logic         [ PinW-1:0] pins_q       [Depth];
+  logic         [      7:0] window_q     [Depth];
 
   logic                     pend_valid_q;
   logic         [QIdxW-1:0] pend_idx_q;
@@ -114,15 +116,17 @@ module opd_wr_queue
   logic         [  QIdxW:0] free_q;
   logic         [  QIdxW:0] pending_q;
 
-  logic         [QIdxW-1:0] ins_idx;
-  logic         [Depth-1:0] ins_vec;
-  logic         [Depth-1:0] pend_vec;
-  logic                     cas_picked;
-  logic                     rmw_picked;
-  logic                     rd_picked;
-  logic         [Depth-1:0] cas_picked_vec;
-  logic         [Depth-1:0] merge_done_vec;
-  logic                     wdb_merge_pick;
+  localparam int unsigned BuiltGroups = Ranks * NumBg;
+
+  logic [QIdxW-1:0] ins_idx;
+  logic [Depth-1:0] ins_vec;
+  logic [Depth-1:0] pend_vec;
+  logic             cas_picked;
+  logic             rmw_picked;
+  logic             rd_picked;
+  logic [Depth-1:0] cas_picked_vec;
+  logic [Depth-1:0] merge_done_vec;
+  logic             wdb_merge_pick;
 
   assign ins_idx        = first_free(valid_q);
   assign ins_idx_o      = ins_idx;
@@ -432,6 +436,7 @@ module opd_wr_queue
   logic      [         2:0] wr_cas_key   [Depth];
   logic      [         2:0] rmw_cas_key  [Depth];
   logic      [         3:0] miss_key     [Depth];
+  logic      [   Depth-1:0] built;
   logic      [NumBanks-1:0] miss_ready;
 
   assign miss_ready = ready_i.act | ready_i.pre;
@@ -450,6 +455,7 @@ module opd_wr_queue
                     rmw_wait[j] && link_full_q[j];
       miss_elig[j] = live[j] && !hit_q[j] && (partial_q[j] ? !rmw_done_q[j] : !war_q[j]);
       group[j] = {daddr_q[j].rank, daddr_q[j].bg};
+      built[j] = int'(daddr_q[j].rank) < Ranks;
       // Within a priority, entries whose bank is ready now come first
       wr_cas_key[j] = {prio[j], ready_i.wr[bank_index(daddr_q[j])]};
       rmw_cas_key[j] = {prio[j], ready_i.rd[bank_index(daddr_q[j])] || waw_q[j]};
@@ -480,18 +486,18 @@ module opd_wr_queue
   // First pick stage
   // ===========================================================================
 
-  logic [Depth-1:0] wr_cas_sel [NumGroups];
-  logic [Depth-1:0] rmw_cas_sel[NumGroups];
-  logic [Depth-1:0] miss_sel   [NumGroups];
+  logic [Depth-1:0] wr_cas_sel [BuiltGroups];
+  logic [Depth-1:0] rmw_cas_sel[BuiltGroups];
+  logic [Depth-1:0] miss_sel   [BuiltGroups];
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_wr_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (wr_cas_elig),
+      .elig_i (wr_cas_elig & built),
       .key_i  (wr_cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -500,12 +506,12 @@ module opd_wr_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_rmw_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (rmw_cas_elig | wdb_elig),
+      .elig_i ((rmw_cas_elig | wdb_elig) & built),
       .key_i  (rmw_cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -514,13 +520,13 @@ module opd_wr_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW),
       .KeyW    (4)
   ) u_pick_miss (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (miss_elig),
+      .elig_i (miss_elig & built),
       .key_i  (miss_key),
       .slot_i (group),
       .older_i(group_age),
@@ -581,7 +587,10 @@ module opd_wr_queue
   assign wq_picked = cas_picked || rmw_picked;
 
   always_comb begin
-    for (int r = 0; r < MaxRanks; r++) begin
+    wr_cas_d  = '0;
+    rmw_cas_d = '0;
+    miss_d    = '0;
+    for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
         wr_cas_d[r][g] = select_cand(wr_cas_sel[r*NumBg+g], own_cand, GroupW'(r * NumBg + g));
         rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand, GroupW'(r * NumBg + g));
@@ -737,6 +746,10 @@ module opd_wr_queue
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
+    $fatal(1, "opd_wr_queue: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
+  end
 
 `ifndef SYNTHESIS
   a_ins_not_full :
