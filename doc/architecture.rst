@@ -142,7 +142,7 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
-   * - ``Ranks`` of ``opd_scheduler``
+   * - ``Ranks`` of ``opd_scheduler`` and ``opd_cmd_queue``
      - 2
      - 1
      - Ranks whose candidate groups and page timers are built (unit-level
@@ -157,12 +157,16 @@ the timing checker and the alert history are sized by the 32 banks of two
 ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
-``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
-from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
-out of the three picks and its 16 banks get no idle timer, so the page timer
-never closes them. The ports keep their full width and the rank field of the
+``Ranks`` is a parameter of ``opd_scheduler`` and is not passed down from
+``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left out of
+the three picks and its 16 banks get no idle timer, so the page timer never
+closes them. The ports keep their full width and the rank field of the
 shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
-timing checker has a ``Ranks`` parameter of the same kind.
+timing checker has a ``Ranks`` parameter of the same kind, and so has
+``opd_cmd_queue``, which passes it to both queues. At ``Ranks`` 1 the queues
+build no first-stage pick and no candidate register for the second rank, its
+candidates read as zero, and its entries are never picked, except as
+forwards.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
@@ -625,7 +629,18 @@ order, the matrix holds the order among entries of the same rank and bank
 group, which is written at insertion because the group of an entry does not
 change while it is live. ``opd_age_pick`` first finds the highest key present
 in each group and then takes the oldest entry of that key, so every pick is a
-single AND-OR across the queue.
+single AND-OR across the queue. The full order holds one flop per pair of
+entries, above the diagonal, and the pair below the diagonal reads its
+inverse, because of two live entries exactly one is the older. At reset the
+same-slot rows are therefore loaded with the lower triangle, which agrees
+with the full order while every entry has the reset address.
+
+A candidate register takes its rank and bank group from its group and not
+from the selected entry. ``widx`` is selected per entry only for the forward
+and RMW candidates. A write CAS or write-queue miss candidate carries its own
+index there, because it has no older write of its line, and a read CAS or
+read miss candidate carries zero, because the write queue ignores
+``wq_idx`` on a read pick.
 
 The mode decision is one combinational step on the registered summary of
 the first stage (``rd_any``, ``wr_any`` and the highest class of each
