@@ -84,12 +84,9 @@ elab:
 synth:
 	syn/run_synth.sh $(BUILD)/synth
 
-# Reduced-size netlist in one top-level test and from X
-# A synthesis folder named by SYNTH_DIR is taken instead of a new run
-SYNTH_DIR  ?=
-
+# Unit netlists in the RTL top for smoke, and each from X in Icarus
 netlist:
-	SYNTH_DIR=$(SYNTH_DIR) dv/netlist/run.sh $(BUILD)/netlist
+	dv/netlist/run.sh $(BUILD)/netlist
 
 # Layout of each unit in syn/pnr_units.txt at both corners
 pnr:
