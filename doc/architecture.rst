@@ -2342,74 +2342,205 @@ they reached.
 8.4 Netlist checks
 ------------------
 
-``make netlist`` synthesizes ``opd_top`` at reduced sizes and runs two checks
-on the netlist. The sizes are those of the small testbench build
-(``TB_SIZES=small``), which sets ``RdqEntries``, ``WrqEntries``,
-``RobEntries`` and ``ReadBursts`` to 16 in the testbench top, and the netlist
-script reads them from there. Synthesis is the ``synth`` step of the OpenROAD
-flow with ``syn/config.mk`` and ``syn/constraint.sdc``, with the sizes given
-as ``VERILOG_TOP_PARAMS``. ``SYNTH_DIR`` names a synthesis folder to check
-instead. A folder written by ``make netlist`` records its sizes, and a folder
-without that record is taken to be the full-size one of ``make synth``. The
-testbench is built at the sizes of the netlist.
+The netlist of the whole design is too large to simulate within the memory
+of the build machine, so ``make netlist`` checks the units of ``opd_top`` one
+at a time, each netlist put in place of the RTL of its unit inside the RTL
+top. The units are listed in ``dv/netlist/units.txt``. A line gives the
+module, the top-level build that it joins, the testbench sizes of that build
+(``full`` or ``small``) and the parameters that its parent passes at those
+sizes. A unit with ``PortIdx`` has one line per port, because the port number
+is a constant of its logic.
 
-Every cell is simulated as a small module holding the function of its
-typical-corner Liberty cell, and the netlist keeps the hierarchy that
-synthesis gave it. The ``smoke`` test runs on the netlist in the top-level
-testbench under Verilator. In Icarus, the netlist starts from X, is held in
-reset for 16 cycles and is then run for 64 cycles with idle inputs. The DFI
-must be idle in every reset cycle (every CS_n high, CKE and RESET_n low, write
-and read enables low). Every DFI control output, the AXI handshakes and
-responses, ``pready``, ``pslverr`` and ``irq_o`` must be known in each cycle
-after reset. Every process is held to 8 GB of address space
-(``NETLIST_MEM_GB``), and a step that needs more fails the target, as does a
-missing netlist, a failed build or a time-out.
+Each line is synthesized alone by the ``synth`` step of the OpenROAD flow
+with ``syn/config.mk`` and ``syn/constraint.sdc``, with ``DESIGN_NAME`` set
+to the module and the parameters given as ``VERILOG_TOP_PARAMS``. Yosys then
+replaces every cell by the function of its typical-corner Liberty cell and
+flattens the unit into one module, named after the line. A cell without a
+function is left as an instance and fails the unit. The register-file macros
+keep the simulation models of ``syn/models``.
 
-Neither check has a result at reduced size yet, and ``make netlist`` has not
-been run to completion on the parameterized design. The figures below come
-from steps run by hand on a netlist of the same sizes, made before the size
-parameters existed by lowering the four package depths to 16 and running the
-same synthesis step. They are listed in the table below.
+Two checks are run on every unit:
+
+- Reset from X. The flattened netlist is simulated alone in Icarus from X.
+  Every input other than the clock and reset is held at zero (one for
+  active-low inputs, by the ``_n`` suffix). Reset is held for 16 cycles and
+  released, and every control output must be known in each of the next 64
+  cycles. Every output is a control output except the payloads named on the
+  line of the unit, which may stay unknown until their first transfer.
+  ``data=`` names a payload port qualified by a valid output of its own, and
+  ``valid=`` a struct port of which only the valid bit at the top of each
+  struct is checked.
+- Smoke. The units of one build replace their RTL together. Each keeps the
+  ports and parameters of its RTL in a wrapper, which instantiates the
+  netlist synthesized with the same parameter values and stops elaboration
+  on any other value. The top-level testbench is built by
+  ``dv/run_tests.sh`` at the sizes of the build and runs ``smoke`` with
+  seed 1.
+
+Yosys and Icarus are held to ``NETLIST_MEM_GB`` (6 GB by default) of address
+space each. A failed or timed-out step or a missing netlist fails the
+target. The run is controlled by the variables below.
+
+- ``NETLIST_UNITS`` selects units by module name.
+- ``NETLIST_JOBS`` sets how many lines are checked at once (2 by default).
+- ``NETLIST_LAUNCH`` gives a command that the top-level builds are started
+  under, such as a job-slot wrapper.
+- ``NETLIST_REUSE=1`` keeps a finished synthesis of an earlier run in the
+  same folder, which is valid only for unchanged RTL.
+- ``NETLIST_SMOKE=0`` leaves out the top-level builds, and the target then
+  fails.
+
+Every unit of ``opd_top`` is listed except ``opd_axi_port``, which is
+checked as its read split, write split and reorder buffer. The command queue is checked at the sizes of the small testbench build,
+because at 64 entries it is past 500,000 cells. The other units are checked
+at full size.
+
+The results are given in the table below. Synthesis time is the wall time
+of the flow step and its memory the peak resident size of the step. The
+cell flattening and the X check stayed below 2.3 GB in every step, and below
+1.1 GB outside the flattening of ``opd_cmd_queue``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Wall time
-     - Peak memory
-     - Result
-   * - Synthesis, flow ``synth`` step
-     - 31 min
-     - 2.2 GB
-     - 778,297 cells
-   * - Cells flattened into the whole netlist in Yosys
-     - 8.6 min
-     - 8.1 GB
-     - stopped by the kernel for lack of memory
-   * - Icarus compile of the whole netlist, cells as modules, 8 GB limit
-     - 1.5 min
-     - 8.4 GB
-     - stopped at the limit (``bad_alloc``)
-   * - Icarus compile of one ROB (72,346 cells), cells as modules
-     - 2.4 min
-     - 0.92 GB
-     - built
-   * - Icarus compile of the same ROB, cells flattened
-     - 1.7 min and 4.8 min
-     - 1.2 GB (Yosys) and 0.50 GB
-     - built
-   * - Verilator conversion of the same ROB to C++, cells as modules
-     - 9.9 min
-     - 5.7 GB
-     - 1 GB of C++, not compiled
+   * - Unit
+     - Parameters
+     - Cells
+     - Synthesis
+     - Reset from X
+     - Smoke build
+     - Smoke
+   * - ``opd_dfi_cmd``
+     - none
+     - 762
+     - 2 min, 0.28 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_maint``
+     - none
+     - 3,090
+     - 2 min, 0.29 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_scrub``
+     - none
+     - 1,198
+     - 2 min, 0.28 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_init_seq``
+     - none
+     - 1,594
+     - 2 min, 0.28 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_alert_replay``
+     - none
+     - 13,871
+     - 4 min, 0.31 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_regs``
+     - none
+     - 10,353
+     - 3 min, 0.30 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_bank_timing``
+     - none
+     - 54,806
+     - 14 min, 0.41 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_scheduler``
+     - none
+     - 65,595
+     - 14 min, 0.50 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_port_arb``
+     - ``RdqEntries`` 64, ``WrqEntries`` 64
+     - 4,210
+     - 3 min, 0.30 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_wr_path``
+     - ``WdbDepth`` 64
+     - 24,823
+     - 4 min, 0.34 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_rd_path``
+     - none
+     - 34,924
+     - 5 min, 0.36 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_axi_wr_split``
+     - none
+     - 23,709
+     - 4 min, 0.33 GB
+     - pass
+     - core
+     - pass
+   * - ``opd_axi_rd_split``
+     - ``PortIdx`` 0 to 3, ``Bursts`` 32
+     - 29,470 to 29,651
+     - 7 to 21 min, 0.34 GB
+     - pass
+     - port
+     - no result
+   * - ``opd_rob``
+     - ``PortIdx`` 0 to 3, ``RobEntries`` 32, ``Bursts`` 32
+     - 52,506 to 53,247
+     - 12 to 14 min, 0.76 GB
+     - pass
+     - port
+     - no result
+   * - ``opd_cmd_queue``
+     - ``RdqEntries`` 16, ``WrqEntries`` 16
+     - 114,770
+     - 26 min, 0.72 GB
+     - pass
+     - queue
+     - no result
 
-The reduced netlist is nearly as large as the full one because of the ROB.
-The RAM wrapper keeps arrays of up to 4,096 bits in flops, and at 16 lines
-each half of a ROB holds exactly 4,096 bits, so the eight halves of the four
-ports are built from 191,102 cells of flops and multiplexers instead of
-register-file macros. The Verilator conversion of the ROB was run with
-Verilator's own optimizations off (``-O0``), unlike the testbench build,
-which passes ``-O0`` only to the C++ compiler. The Verilator build of the
-whole netlist has not been tried, because one ROB alone took 5.7 GB. A
-reduced set that fits needs a ROB that stays in macros (``RobEntries`` of 32)
-and further cuts, which is a change to the small testbench build.
+The figures come from runs of ``make netlist`` split by ``NETLIST_UNITS``,
+on a build machine shared with other synthesis, layout and simulation jobs,
+so the wall times are several times those of an idle machine. The X checks
+and smoke builds of the ``core`` and ``port`` units reused the synthesis of
+an earlier run on the same RTL (``NETLIST_REUSE``). The ``core`` build took
+16 minutes and 5.5 GB. An earlier
+``smoke`` run with ``opd_dfi_cmd``, ``opd_maint``, ``opd_scrub`` and
+``opd_init_seq`` alone in place passed, on netlists written before the pin
+wires were purged.
+
+The ``core`` build passed ``smoke`` with its 12 units in place together.
+The ``port`` and ``queue`` builds were still running when this was written
+and have no result.
+
+The checks have the limitations below.
+
+- The netlist of ``opd_top`` as a whole is never simulated. The logic of
+  ``opd_top`` and of ``opd_axi_port`` outside the listed units stays RTL in
+  every run.
+- ``smoke`` carries one read and one write, so the netlists see little
+  traffic in the testbench. Verilator starts their flops from random values,
+  not from X.
+- The X check holds the configuration inputs at zero rather than at the
+  reset values of the registers, and it runs each unit alone with idle
+  inputs.
+- The cell models are zero-delay Liberty functions of the typical corner.
+  Timing is checked by ``make synth`` and ``make pnr`` only.
+- ``opd_cmd_queue`` is checked at 16 entries per queue, not at 64.

@@ -201,7 +201,7 @@ for group in $groups; do
   ls syn/models/fakeregfile_*.sv >> "$dir/rtl.f"
   cat "$dir/netlists.f" >> "$dir/rtl.f"
 
-  # Only a build whose variants all passed their own checks is run
+  # A build is run only when every one of its variants has a netlist
   for variant in $(echo "$members" | awk '{ print $1 }'); do
     test -f "$out/units/$variant/gates.v" || echo "no netlist for $variant" >> "$dir/result"
   done

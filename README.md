@@ -84,7 +84,7 @@ Every figure below comes from the target named beside it.
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 62 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and two layout runs shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 17 units pass, `opd_axi_rd_split` fails setup after CTS, the rest have no result (see known issues) | `make pnr` |
-| Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile stops at the 8 GB limit (see known issues) | `make netlist` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass. Smoke: passes with the 12 `core` units in place in one build (5.5 GB). The `port` and `queue` builds have no result (see known issues) | `make netlist` |
 
 ## Known issues
 
@@ -175,19 +175,14 @@ the suite.
   `opd_rd_queue` met setup and hold in CTS, but their routing was stopped
   with the run. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
   `opd_scheduler` were not run in the time available.
-- `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
-  testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
-  `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
-  the full-size run. At 16 lines each ROB half holds exactly the 4,096 bits that the
-  RAM wrapper keeps in flops, so the eight halves take 191,102 cells instead
-  of register-file macros. Flattening the Liberty cell functions into that
-  netlist was stopped by the kernel at 8.1 GB after 8.6 minutes. With the
-  cells kept as modules, the Icarus compile of the whole netlist reached the
-  8 GB limit of each step after 1.5 minutes and stopped, and a Verilator
-  conversion of one ROB (72,346 cells) alone took 5.7 GB, so the Verilator
-  build of the whole netlist was not tried. Neither check has a result. These figures come from steps run by hand on a netlist
-  made with the four package depths lowered to 16, before the size parameters
-  existed. `make netlist` itself has not been run to completion.
+- `make netlist` has no complete result. It checks the units of `opd_top`
+  one at a time (Microarchitecture, section 8.4), because the netlist of the
+  whole design, even at the reduced sizes, did not fit in memory in Yosys or
+  Icarus. Every unit netlist, from 762 cells (`opd_dfi_cmd`) to 114,770
+  cells (`opd_cmd_queue` at 16 entries per queue), leaves reset from X in
+  Icarus with every control output known. `smoke` passes with the 12 units of the `core` build in place together. The builds of the read splits and reorder buffers (`port`) and of the command queue (`queue`) were still running when this was written, so they have no result. The netlist of
+  `opd_top` as a whole is never simulated, and the logic of `opd_top` and
+  `opd_axi_port` outside the listed units stays RTL.
 
 ## Using it
 
@@ -200,9 +195,9 @@ corner and reports area and failing endpoints per unit. `make pnr` lays out
 each unit listed in `syn/pnr_units.txt` with the one flow configuration and
 SDC, because the full design is far past 40,000 cells, and checks routing,
 router DRC and setup and hold slack at the WC and BC corners. `make netlist`
-synthesizes `opd_top` at the sizes of the small testbench build and runs the
-netlist in one top-level test and from X in Icarus, or takes the synthesis
-folder that `SYNTH_DIR` names.
+synthesizes each unit listed in `dv/netlist/units.txt` alone, starts its
+netlist from X in Icarus and runs `smoke` with the netlists in place of
+their RTL in the top-level testbench.
 `TB_SIZES=small dv/run_tests.sh` builds the testbench with the reduced
 queue and table sizes of section 2.1 of the Oropendola-DMC Microarchitecture.
 `make model` runs the Murphi models of ordering and
