@@ -2500,35 +2500,62 @@ cell flattening and the X check stayed below 2.3 GB in every step, and below
      - 7 to 21 min, 0.34 GB
      - pass
      - port
-     - no result
+     - pass
    * - ``opd_rob``
      - ``PortIdx`` 0 to 3, ``RobEntries`` 32, ``Bursts`` 32
      - 52,506 to 53,247
      - 12 to 14 min, 0.76 GB
      - pass
      - port
-     - no result
+     - pass
    * - ``opd_cmd_queue``
      - ``RdqEntries`` 16, ``WrqEntries`` 16
      - 114,770
      - 26 min, 0.72 GB
      - pass
      - queue
-     - no result
+     - pass
+
+Every build passed ``smoke`` with all of its units in place together. The
+builds are listed in the table below. Build time is the wall time of the
+Verilator build on the shared machine, and memory its peak resident size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Testbench sizes
+     - Units
+     - Build time
+     - Build memory
+     - Smoke
+   * - ``core``
+     - full
+     - 12
+     - 16 min
+     - 5.2 GB
+     - pass
+   * - ``port``
+     - full
+     - 8 netlists of 2 units
+     - 15 min
+     - 5.2 GB
+     - pass
+   * - ``queue``
+     - small
+     - 1
+     - 14 min
+     - 5.3 GB
+     - pass
 
 The figures come from runs of ``make netlist`` split by ``NETLIST_UNITS``,
 on a build machine shared with other synthesis, layout and simulation jobs,
 so the wall times are several times those of an idle machine. The X checks
 and smoke builds of the ``core`` and ``port`` units reused the synthesis of
-an earlier run on the same RTL (``NETLIST_REUSE``). The ``core`` build took
-16 minutes and 5.5 GB. An earlier
-``smoke`` run with ``opd_dfi_cmd``, ``opd_maint``, ``opd_scrub`` and
-``opd_init_seq`` alone in place passed, on netlists written before the pin
-wires were purged.
-
-The ``core`` build passed ``smoke`` with its 12 units in place together.
-The ``port`` and ``queue`` builds were still running when this was written
-and have no result.
+an earlier run on the same RTL (``NETLIST_REUSE``). No single run of the
+whole target has been made. An earlier ``smoke`` run with ``opd_dfi_cmd``,
+``opd_maint``, ``opd_scrub`` and ``opd_init_seq`` alone in place passed, on
+netlists written before the pin wires were purged.
 
 The checks have the limitations below.
 
@@ -2544,3 +2571,6 @@ The checks have the limitations below.
 - The cell models are zero-delay Liberty functions of the typical corner.
   Timing is checked by ``make synth`` and ``make pnr`` only.
 - ``opd_cmd_queue`` is checked at 16 entries per queue, not at 64.
+- A wrapper compares only the parameters listed for its unit. A parameter
+  that the parent sets away from its default but that is not listed is not
+  caught, and the netlist then holds the default.

@@ -84,7 +84,7 @@ Every figure below comes from the target named beside it.
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 62 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and two layout runs shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 17 units pass, `opd_axi_rd_split` fails setup after CTS, the rest have no result (see known issues) | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass. Smoke: passes with the 12 `core` units in place in one build (5.5 GB). The `port` and `queue` builds have no result (see known issues) | `make netlist` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass. Smoke: passes in each of the three builds (`core`, `port`, `queue`) with all of their units in place, at most 5.3 GB per build. The whole `opd_top` netlist is not simulated (see known issues) | `make netlist` |
 
 ## Known issues
 
@@ -175,14 +175,17 @@ the suite.
   `opd_rd_queue` met setup and hold in CTS, but their routing was stopped
   with the run. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
   `opd_scheduler` were not run in the time available.
-- `make netlist` has no complete result. It checks the units of `opd_top`
-  one at a time (Microarchitecture, section 8.4), because the netlist of the
-  whole design, even at the reduced sizes, did not fit in memory in Yosys or
-  Icarus. Every unit netlist, from 762 cells (`opd_dfi_cmd`) to 114,770
-  cells (`opd_cmd_queue` at 16 entries per queue), leaves reset from X in
-  Icarus with every control output known. `smoke` passes with the 12 units of the `core` build in place together. The builds of the read splits and reorder buffers (`port`) and of the command queue (`queue`) were still running when this was written, so they have no result. The netlist of
-  `opd_top` as a whole is never simulated, and the logic of `opd_top` and
-  `opd_axi_port` outside the listed units stays RTL.
+- `make netlist` checks the netlists unit by unit, not as one netlist of
+  `opd_top` (Microarchitecture, section 8.4), because the whole netlist did
+  not fit in memory in Yosys or Icarus even at the reduced sizes. Every unit
+  netlist, from 762 cells (`opd_dfi_cmd`) to 114,770 cells (`opd_cmd_queue`),
+  leaves reset from X in Icarus with every control output known, and `smoke`
+  passes with the netlists in place of their RTL. The command queue is
+  checked at 16 entries per queue only, the logic of `opd_top` and
+  `opd_axi_port` outside the listed units stays RTL, and `smoke` carries one
+  read and one write. The figures come from runs split by unit on a shared
+  machine, some reusing an earlier synthesis, and no single run of the whole
+  target has been made.
 
 ## Using it
 
