@@ -2632,37 +2632,40 @@ were timed on the other six cores, and only their CPU time is given.
      - 621 s
      - 651 s
 
-18.4 Projection
----------------
+18.4 Whole run on two cores
+---------------------------
 
-The whole of ``make ci`` was not run after these changes, on two cores or on
-eight, and neither was the whole of ``make mutants``. The figures below are
-a projection from section 18.3. They assume the following.
-
-* Each of the 26 top-level mutant rows that keep the root header takes 50 s
-  of CPU, and each of the four that change it 601 s. The unit rows, the
-  equivalence proofs (484 s in section 17) and the longer survivor tests add
-  about 1,100 s.
+One whole ``.ci/run`` was timed on two cores (``taskset -c 0,1``) of the
+development machine, from a clean clone with an empty ``HOME``, while a
+full synthesis, unit layouts and netlist checks ran on the other six cores.
+It took 73.7 minutes of wall time. The parts are listed in the table below,
+as printed by ``make ci``.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - CPU
-   * - Coverage build
-     - 1,107 s
-   * - Test list and coverage report, measured
-     - 760 s
-   * - Lint, elab, formal, unit testbenches
-     - 1,150 s
-   * - Mutants
-     - 4,800 s
-   * - Total
-     - 7,800 s
+     - Wall, 2 cores
+   * - Package install and the coverage build
+     - 779 s of build after the install
+   * - Test list, 115 tests, all passed
+     - 822 s
+   * - Coverage report (lines 96.3%, branches 96.2%)
+     - 6 s
+   * - Mutants, 33 rows
+     - 2,808 s
+   * - Lint, elab, formal and unit testbenches, in the background
+     - 44 s, 145 s, 308 s and 960 s
 
-On two cores the total gives about 65 minutes of wall time, within the
-90-minute budget, with the four mutant rows that change the root header as
-the largest part. On eight cores the build (about 600 s, set by the
-test-sequence file), the list (about 120 s) and the mutants at three
-rows a time (about 1,600 s) follow one another, about 39 minutes.
-Both figures are estimates until a whole ``.ci/run`` has been timed.
+The run failed on one mutant row. M16 had survived because three new lines
+of the scheduler moved its line, and ``mutants/apply.py`` then mutated the
+nearest line of the same text, which is another branch. M09 was reported as
+not applicable, because the read queue had been reformatted. After the
+table was pointed at both lines again, M09 and M16 were run alone from the
+objects of that build and were killed. The whole run was not repeated after
+the table fix. The rows M01, M21 and D01, which change the root header, took
+1,047 s, 865 s and 772 s to build, and they set the length of the mutant
+step.
+
+On eight cores the whole run has not been timed on an idle machine. From the
+CPU time of the parts in section 18.3 it is estimated at about 39 minutes.

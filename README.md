@@ -35,7 +35,9 @@ The items below are built and run in the top-level tests.
   write of its line merges from that write's buffer word with no DRAM read.
 - Bank-group-aware FR-FCFS scheduler with a two-stage pick, read and write
   batching on watermarks, open, closed or timer page policy per rank, and an
-  urgent class by port or AxQOS. Aged writes, ZQCS and scrub reads get
+  urgent class by port or AxQOS. An urgent read's PRE and ACT go out during
+  a write drain, which keeps running in other banks until the urgent ACT is
+  picked. Aged writes, ZQCS and scrub reads get
   bounded slots under a steady urgent stream. Urgent lines pass the normal
   lines of their port, take reserved reorder-buffer slots, lend their class
   to older reads of their ID and to the writes those reads wait for, and may
@@ -170,10 +172,12 @@ the suite.
 
 The test command is `make ci`, which runs the lint, test, coverage, elab,
 formal and mutants targets. `.ci/run` installs what it needs and calls it.
-The mutants run beside the test list, three rows at a time
-(`MUTANT_JOBS`).
+The mutants run after the test list, up to three rows at a time
+(`MUTANT_JOBS`), and take the verdicts of their reference tests from its
+logs.
 `make synth` synthesizes the full design for ASAP7, times it at the slow
-corner and reports area and failing endpoints per unit. `make pnr` lays out
+corner and reports area and failing endpoints per unit, and the worst slack
+of the paths inside one unit and between two units. `make pnr` lays out
 each unit listed in `syn/pnr_units.txt` with the one flow configuration and
 SDC, because the full design is far past 40,000 cells, and checks routing,
 router DRC and setup and hold slack at the WC and BC corners. `make netlist`
