@@ -2,6 +2,7 @@
 # =============================================================================
 # check_pnr.py : layout results per unit, fails on any gap
 # =============================================================================
+import json
 import re
 import sys
 from pathlib import Path
@@ -13,6 +14,8 @@ units = [line.split()[0] for line in Path(sys.argv[2]).read_text().splitlines()
 counts = {
     "unrouted": r"^unrouted nets (\d+)$",
     "instances": r"^instances (\d+)$",
+    "tns WC": r"^setup tns WC (-?\d+\.\d+)$",
+    "tns BC": r"^setup tns BC (-?\d+\.\d+)$",
 }
 corners = ("setup WC", "hold WC", "setup BC", "hold BC")
 
@@ -34,8 +37,19 @@ def worst_slack(text, name):
     return min(slacks) if slacks else None
 
 
+
+def metric(unit, stage, key):
+    """One figure of the flow's metrics for a stage, or None."""
+    path = out / "logs" / "asap7" / unit / "base" / f"{stage}.json"
+    try:
+        return float(json.loads(path.read_text())[key])
+    except (OSError, ValueError, KeyError, TypeError):
+        return None
+
+
 failed = False
-print(f"{'unit':24} {'cells':>8} {'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5}")
+print(f"{'unit':24} {'cells':>8} {'util':>5} {'WNS WC':>8} {'TNS WC':>9} {'hold WC':>8} {'WNS BC':>8} "
+      f"{'TNS BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5} {'WNS fp':>8} {'drop':>7}")
 for unit in units:
     report = out / unit / "signoff.rpt"
     drc = out / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
@@ -50,6 +64,11 @@ for unit in units:
     for name, pattern in counts.items():
         match = re.search(pattern, text, re.MULTILINE)
         values[name] = float(match.group(1)) if match else None
+
+    # Utilization after routing, and the setup slack of the floorplan before
+    # placement, whose drop to the routed WC slack is the margin between units
+    values["utilization"] = metric(unit, "6_report", "finish__design__instance__utilization")
+    values["floorplan WNS"] = metric(unit, "2_1_floorplan", "floorplan__timing__setup__ws")
     missing = [name for name, value in values.items() if value is None]
     if missing:
         print(f"{unit:24} no result for {', '.join(missing)}")
@@ -66,8 +85,11 @@ for unit in units:
         row_ok = (min(values[k] for k in corners) >= 0
                   and values["unrouted"] == 0 and violations == 0)
         failed |= not row_ok
-        print(f"{unit:24} {int(values['instances']):8d} {values['setup WC']:9.1f} {values['hold WC']:8.1f} "
-              f"{values['setup BC']:9.1f} {values['hold BC']:8.1f} {int(values['unrouted']):8d} {violations:5d}"
+        drop = values["floorplan WNS"] - values["setup WC"]
+        print(f"{unit:24} {int(values['instances']):8d} {100 * values['utilization']:5.1f} "
+              f"{values['setup WC']:8.1f} {values['tns WC']:9.1f} {values['hold WC']:8.1f} "
+              f"{values['setup BC']:8.1f} {values['tns BC']:9.1f} {values['hold BC']:8.1f} "
+              f"{int(values['unrouted']):8d} {violations:5d} {values['floorplan WNS']:8.1f} {drop:7.1f}"
               f"  {'pass' if row_ok else 'FAIL'}")
 
 print("pnr:", "FAIL" if failed else "pass")

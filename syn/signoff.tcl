@@ -29,6 +29,16 @@ foreach corner {WC BC} {
   }
 }
 
+# Setup TNS per corner, summed over the failing endpoints
+foreach corner {WC BC} {
+  set total 0.0
+  foreach path_end [find_timing_paths -path_delay max -scenes $corner \
+      -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0] {
+    set total [expr {$total + [$path_end slack]}]
+  }
+  puts [format "setup tns %s %.1f" $corner [expr {$total * 1e12}]]
+}
+
 # Every signal net with two or more pins carries wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
