@@ -2236,21 +2236,35 @@ the pin positions on M4 and M5, and global placement was still iterating on
 routing overflow after 30 minutes. It is placed on a 2.5% core with pins on
 M4 to M7 and without routability-driven global placement.
 
-The results of the last ``make pnr`` run are given in the table below. One
-run laid out the units into one folder, and the units that failed were
-started again there through ``PNR_UNITS``. Every unit of this run was
+The global router of ``opd_wr_path`` leaves one or two cells of its grid
+over capacity at the left die edge, where the data inputs meet the read
+data of the write buffer macros, and fails. That unit therefore runs global
+routing with ``-allow_congestion`` and leaves the overflow to the detailed
+router, whose violation count still decides the result. A lower layer
+adjustment was not an option, because the platform sets it at floorplan
+time and ``ROUTING_LAYER_ADJUSTMENT`` has no effect.
+
+No unit has finished ``make pnr`` with the current constraint file. When
+one does, ``syn/check_pnr.py`` gives its instances, utilization, WNS and
+TNS at both corners, hold slack at both corners, router violations and the
+drop in setup slack from the floorplan to the routed WC timing. The drop is
+the margin that a path between two units needs in ``make synth``. A unit
+passes with every net routed, no violation left by the router and no
+negative slack.
+
+The results of the earlier run, with the port delays counted from
+``clk_i``, are given in the table below. Every unit of that run was
 synthesized from the RTL as it stood before the size parameters were added.
 Since then ``opd_alert_replay`` (the shorter alert recovery), the rank
 sequencer of ``opd_maint``, ``opd_port_arb``, ``opd_axi_rd_split`` (the
 registered read offer), ``opd_rob`` and ``opd_scheduler`` have changed, so
-their results below, and their counts in the unit table other than that of
-the scheduler, do not cover the current RTL. The exception is
-``opd_maint``, which was laid out again on the current RTL with the current
-configuration. ``opd_dfi_cmd``, ``opd_scrub`` and ``opd_init_seq`` have not
-changed since their layout, which ran before the repair budget of
-``syn/repair_budget.tcl`` was added to the configuration. Instances include the tap, fill
-and buffer cells of the layout. Slack is in ps, and a unit passes with every
-net routed, no violation left by the router and no negative slack.
+their results, and their counts in the unit table other than that of the
+scheduler, do not cover the current RTL. The exception is ``opd_maint``,
+which was laid out again on the current RTL (commit 62e2c60). ``opd_dfi_cmd``,
+``opd_scrub`` and ``opd_init_seq`` have not changed since their layout,
+which ran before the repair budget of ``syn/repair_budget.tcl`` was added
+to the configuration. None of the four has been laid out with the current
+constraint file.
 
 .. list-table::
    :header-rows: 1
@@ -2292,7 +2306,7 @@ net routed, no violation left by the router and no negative slack.
      - pass
 
 The units without a result are listed in the table below with the last step
-they reached.
+they reached. Apart from ``opd_wr_path`` they come from the earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -2325,17 +2339,22 @@ they reached.
        stopped with the run.
    * - ``opd_rd_path``
      - CTS
-     - Hold repair stopped at the buffer share of 20% with -350.7 ps at the
-       fast corner after 10,004 buffers. The worst endpoints at the start
-       were the write-data pins of the register-file macros of
-       ``u_hold_buf`` (-441.6 ps). The run predates the larger share. At 10%
-       utilization the die is 281 um wide.
+     - In the earlier run, hold repair stopped at the buffer share of 20%
+       with -350.7 ps at the fast corner after 10,004 buffers. The worst
+       endpoints at the start were the write-data pins of the register-file
+       macros of ``u_hold_buf`` (-441.6 ps). It has not been laid out with
+       the current constraint file, because the shared machine left time
+       for one unit. At 10% utilization the die is 281 um wide.
    * - ``opd_wr_path``
-     - CTS
-     - Hold repair stopped at the buffer share of 20% with -226.7 ps at the
-       fast corner after 6,566 buffers, on 4,258 failing endpoints. The run
-       predates the larger share. At 10% utilization the die is 238 um wide
-       and the clock tree has five to six levels.
+     - global route
+     - With the current constraint file, on the RTL of commit 06dcc35 (24,823
+       cells), CTS met setup and repaired hold with 7,418 buffers, all for
+       paths between registers. After global routing, hold repair met
+       -233.5 ps at BC on the address and data pins of the write buffer
+       macro ``u_wdb/g_macro.g_row[0].g_col[3]``, against +21.9 ps on the
+       same pin with placement parasitics. It was still repairing when the
+       time for layouts ended. The floorplan WNS was 1505.9 ps, and WC setup
+       after CTS had no violation.
    * - ``opd_axi_rd_split``
      - CTS
      - Setup fails at WC on ``rd_line_o`` (-414.0 ps before CTS repair,

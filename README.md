@@ -83,7 +83,7 @@ Every figure below comes from the target named beside it.
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D03 are killed too | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 62 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and two layout runs shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 17 units pass, `opd_axi_rd_split` fails setup after CTS, the rest have no result (see known issues) | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | no unit has a result with the current constraint file; in the earlier run 4 of 17 units passed and `opd_axi_rd_split` failed setup after CTS (see known issues) | `make pnr` |
 | Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile stops at the 8 GB limit (see known issues) | `make netlist` |
 
 ## Known issues
@@ -157,24 +157,29 @@ the suite.
   entries each and the scheduler and the timing checker with one rank. The
   command queue stays past 40,000 cells at the smallest sizes that
   `opd_top` accepts (44,933 cells), so its logic outside the two queues is
-  not laid out, nor are the 70 cells of `opd_top` itself. Two layout runs
-  have been made. In the second, `opd_dfi_cmd`, `opd_scrub` and
-  `opd_init_seq` passed on RTL that has not changed since, before the
-  repair budget was added to the configuration, and `opd_maint` passed on
-  the current RTL and configuration (table in section 8.3). No other unit
-  has a result. `opd_axi_rd_split` failed setup at WC by 123.0 ps after
-  CTS on its `rd_line_o` outputs, on the RTL before the registered read
-  offer, which is on that path. `opd_wr_path` and `opd_rd_path` stopped in
-  CTS on hold repair at the former buffer share of 20% (-226.7 ps and
-  -350.7 ps at the fast corner), because the 150 ps minimum input delay is
-  below the fast-corner clock insertion delay plus uncertainty, so nearly
-  every input path needs hold buffers. The router of `opd_port_arb`
-  reached 20% of its first pass in 16 minutes at 6.7 GB, and the router of
-  `opd_bank_timing` was stopped by the kernel at 9.6 GB in its third pass,
-  while `make ci` ran beside it. `opd_regs`, `opd_alert_replay` and
-  `opd_rd_queue` met setup and hold in CTS, but their routing was stopped
-  with the run. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
-  `opd_scheduler` were not run in the time available.
+  not laid out, nor are the 70 cells of `opd_top` itself. In the earlier
+  layout run, with the port delays counted from the clock at `clk_i`,
+  `opd_dfi_cmd`, `opd_scrub` and `opd_init_seq` passed on RTL that has not
+  changed since, before the repair budget was added to the configuration,
+  and `opd_maint` passed on the current RTL (table in section 8.3).
+  `opd_axi_rd_split` failed setup at WC by 123.0 ps after CTS on its
+  `rd_line_o` outputs, on the RTL before the registered read offer, which
+  is on that path. `opd_wr_path` and `opd_rd_path` stopped in CTS on hold
+  repair, because the fast-corner insertion delay plus uncertainty exceeded
+  the 150 ps minimum input delay. The port delays now count from the clock
+  pin of one register of the unit (Microarchitecture, section 8.1), and with
+  that `opd_wr_path` has no port path near a hold failure after CTS. Its
+  layout on the current constraints stopped in global routing: with the
+  overflow left to the detailed router, the hold repair after global
+  routing met -233.5 ps at BC on the address and data pins of one write
+  buffer macro and was still running when the time for layouts ended.
+  No other unit was laid out with the current constraint file. The router of
+  `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB in
+  the earlier run, and the router of `opd_bank_timing` was stopped by the
+  kernel at 9.6 GB in its third pass, while `make ci` ran beside it.
+  `opd_regs`, `opd_alert_replay` and `opd_rd_queue` met setup and hold in
+  CTS, but their routing was stopped with the run. `opd_axi_wr_split`,
+  `opd_rob`, `opd_wr_queue` and `opd_scheduler` have not been laid out.
 - `make netlist` fails. It synthesizes `opd_top` at the sizes of the small
   testbench build (16 for `RdqEntries`, `WrqEntries`, `RobEntries` and
   `ReadBursts`), but that netlist is still 778,297 cells against 882,357 in
