@@ -2352,8 +2352,11 @@ they reached. Apart from ``opd_wr_path`` they come from the earlier run.
        paths between registers. After global routing, hold repair met
        -233.5 ps at BC on the address and data pins of the write buffer
        macro ``u_wdb/g_macro.g_row[0].g_col[3]``, against +21.9 ps on the
-       same pin with placement parasitics. It was still repairing when the
-       time for layouts ended. The floorplan WNS was 1505.9 ps, and WC setup
+       same pin with placement parasitics. The cause is the clock wire from
+       its leaf buffer to the macro's ``wclk`` pin, which after global
+       routing carries 119 fF and takes 369 ps with an 875 ps slew (94.5 ps
+       with placement parasitics), in a global route repeated by hand. The
+       run was stopped in that repair when the time for layouts ended. The floorplan WNS was 1505.9 ps, and WC setup
        after CTS had no violation.
    * - ``opd_axi_rd_split``
      - CTS
