@@ -2356,7 +2356,8 @@ they reached. Apart from ``opd_wr_path`` they come from the earlier run.
        its leaf buffer to the macro's ``wclk`` pin, which after global
        routing carries 119 fF and takes 369 ps with an 875 ps slew (94.5 ps
        with placement parasitics), in a global route repeated by hand. The
-       run was stopped in that repair when the time for layouts ended. The floorplan WNS was 1505.9 ps, and WC setup
+       repair stopped at -187.7 ps after 785 buffers, and the incremental
+       global route after it failed with GRT-0232 (congestion too high). The floorplan WNS was 1505.9 ps, and WC setup
        after CTS had no violation.
    * - ``opd_axi_rd_split``
      - CTS

@@ -173,7 +173,8 @@ the suite.
   overflow left to the detailed router, the hold repair after global
   routing met -233.5 ps at BC on the address and data pins of one write
   buffer macro, whose clock wire from its leaf buffer takes 369 ps after
-  global routing, and the run was stopped when the time for layouts ended.
+  global routing. The repair stopped at -187.7 ps, and the incremental
+  global route after it failed on congestion.
   No other unit was laid out with the current constraint file. The router of
   `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB in
   the earlier run, and the router of `opd_bank_timing` was stopped by the
