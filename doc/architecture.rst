@@ -2244,13 +2244,43 @@ router, whose violation count still decides the result. A lower layer
 adjustment was not an option, because the platform sets it at floorplan
 time and ``ROUTING_LAYER_ADJUSTMENT`` has no effect.
 
-No unit has finished ``make pnr`` with the current constraint file. When
-one does, ``syn/check_pnr.py`` gives its instances, utilization, WNS and
-TNS at both corners, hold slack at both corners, router violations and the
-drop in setup slack from the floorplan to the routed WC timing. The drop is
-the margin that a path between two units needs in ``make synth``. A unit
-passes with every net routed, no violation left by the router and no
-negative slack.
+The results of ``make pnr`` with the current constraint file are given in
+the table below, as ``syn/check_pnr.py`` reports them. Instances include
+the tap, fill and buffer cells of the layout. Slack and TNS are in ps, and
+a unit passes with every net routed, no violation left by the router and no
+negative slack. The drop is the worst setup slack of the floorplan before
+placement less the routed worst setup slack at WC. It is the margin that a
+path between two units needs in ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Instances
+     - Utilization (%)
+     - WNS WC
+     - TNS WC
+     - Hold WC
+     - WNS BC
+     - TNS BC
+     - Hold BC
+     - DRC
+     - Drop
+     - Result
+   * - ``opd_dfi_cmd``
+     - 014c403
+     - 5,522
+     - 13.5
+     - 1252.6
+     - 0.0
+     - 87.5
+     - 1642.8
+     - 0.0
+     - 18.4
+     - 0
+     - 276.5
+     - pass
 
 The results of the earlier run, with the port delays counted from
 ``clk_i``, are given in the table below. Every unit of that run was

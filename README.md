@@ -83,7 +83,7 @@ Every figure below comes from the target named beside it.
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D03 are killed too | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `make ci` wall time | about half an hour | 62 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and two layout runs shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | no unit has a result with the current constraint file; in the earlier run 4 of 17 units passed and `opd_axi_rd_split` failed setup after CTS (see known issues) | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | with the current constraint file `opd_dfi_cmd` passes and `opd_wr_path` fails in global routing; in the earlier run 4 of 17 units passed and `opd_axi_rd_split` failed setup after CTS (see known issues) | `make pnr` |
 | Reduced-size netlist (queues, ROB and burst tables at 16) in `smoke`, and reset from X in Icarus with every control output known | both pass, at most 8 GB per process | no result: 778,297 cells after synthesis, and the Icarus compile stops at the 8 GB limit (see known issues) | `make netlist` |
 
 ## Known issues
@@ -175,7 +175,8 @@ the suite.
   buffer macro, whose clock wire from its leaf buffer takes 369 ps after
   global routing. The repair stopped at -187.7 ps, and the incremental
   global route after it failed on congestion.
-  No other unit was laid out with the current constraint file. The router of
+  `opd_dfi_cmd` passes with the current constraint file, and no other unit
+  was laid out with it. The router of
   `opd_port_arb` reached 20% of its first pass in 16 minutes at 6.7 GB in
   the earlier run, and the router of `opd_bank_timing` was stopped by the
   kernel at 9.6 GB in its third pass, while `make ci` ran beside it.
