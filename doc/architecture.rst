@@ -2293,8 +2293,8 @@ scheduler, do not cover the current RTL. The exception is ``opd_maint``,
 which was laid out again on the current RTL (commit 62e2c60). ``opd_dfi_cmd``,
 ``opd_scrub`` and ``opd_init_seq`` have not changed since their layout,
 which ran before the repair budget of ``syn/repair_budget.tcl`` was added
-to the configuration. None of the four has been laid out with the current
-constraint file.
+to the configuration. Of the four, only ``opd_dfi_cmd`` has been laid out
+with the current constraint file.
 
 .. list-table::
    :header-rows: 1
