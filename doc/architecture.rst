@@ -142,7 +142,7 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
-   * - ``Ranks`` of ``opd_scheduler`` and ``opd_cmd_queue``
+   * - ``Ranks`` of ``opd_scheduler``
      - 2
      - 1
      - Ranks whose candidate groups and page timers are built (unit-level
@@ -157,16 +157,12 @@ the timing checker and the alert history are sized by the 32 banks of two
 ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
-``Ranks`` is a parameter of ``opd_scheduler`` and is not passed down from
-``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left out of
-the three picks and its 16 banks get no idle timer, so the page timer never
-closes them. The ports keep their full width and the rank field of the
+``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
+from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
+out of the three picks and its 16 banks get no idle timer, so the page timer
+never closes them. The ports keep their full width and the rank field of the
 shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
-timing checker has a ``Ranks`` parameter of the same kind, and so has
-``opd_cmd_queue``, which passes it to both queues. At ``Ranks`` 1 the queues
-build no first-stage pick and no candidate register for the second rank, its
-candidates read as zero, and its entries are never picked, except as
-forwards.
+timing checker has a ``Ranks`` parameter of the same kind.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
@@ -629,18 +625,7 @@ order, the matrix holds the order among entries of the same rank and bank
 group, which is written at insertion because the group of an entry does not
 change while it is live. ``opd_age_pick`` first finds the highest key present
 in each group and then takes the oldest entry of that key, so every pick is a
-single AND-OR across the queue. The full order holds one flop per pair of
-entries, above the diagonal, and the pair below the diagonal reads its
-inverse, because of two live entries exactly one is the older. At reset the
-same-slot rows are therefore loaded with the lower triangle, which agrees
-with the full order while every entry has the reset address.
-
-A candidate register takes its rank and bank group from its group and not
-from the selected entry. ``widx`` is selected per entry only for the forward
-and RMW candidates. A write CAS or write-queue miss candidate carries its own
-index there, because it has no older write of its line, and a read CAS or
-read miss candidate carries zero, because the write queue ignores
-``wq_idx`` on a read pick.
+single AND-OR across the queue.
 
 The mode decision is one combinational step on the registered summary of
 the first stage (``rd_any``, ``wr_any`` and the highest class of each
@@ -649,9 +634,9 @@ read mode is left as soon as none can, and the write queue drains below the
 low watermark whenever no read waits. The watermark comparisons and the
 ``SCHED.drain_min`` and ``drain_max`` limits are registered a cycle ahead on
 the next counter values. A mode in which its own direction has issued no CAS
-for 64 cycles gives way to the other direction. Urgent reads count in this decision only once they are
-near their read CAS (section 4.4.1). The full entry and exit rules are given
-in section 6.1 of the Oropendola-DMC Interface Specification.
+for 64 cycles gives way to the other direction. The full entry and exit
+rules are given in section 6.1 of the Oropendola-DMC Interface
+Specification.
 
 A queued urgent entry claims its bank, which keeps the normal CAS commands of
 that bank out of its way. An urgent write chained behind an older write
@@ -675,91 +660,6 @@ the older entry in ``widx``, and the scheduler issues it as a ``CasFwd`` with
 forward path and sends no DRAM command. The merge then proceeds as for an RMW
 read. The older entry is pinned until its word has been read, and the two
 writes still reach the devices in insertion order.
-
-4.4.1 Urgent preemption
-~~~~~~~~~~~~~~~~~~~~~~~
-
-An urgent read does not stop a write drain while it waits for its row. Its
-PRE and ACT are picked in either mode and during a write slot, as soon as
-the timing checker allows them, ahead of every normal row command. They
-wait only while maintenance holds the rank. The claim on its bank keeps
-normal writes out of that bank, and from the cycle after the read enters
-the queue until its row is open no ACT of a normal request goes to its rank
-(``urgent_act``), so the drain takes no tFAW slot that the urgent ACT needs.
-The drain goes on in the other banks until the urgent read is near its read
-CAS, and only then does the read take the bus. An urgent read whose row is already open is near at once, so it
-preempts the drain after the commands already in the bundle.
-
-The scheduler keeps nearness as one registered flag, ``near_q``, over every
-pending urgent read. It is set in the cycle after any of the following
-holds:
-
-* an urgent read or an urgent RMW read is a row-hit CAS candidate of the
-  first stage;
-* an urgent forward is a candidate, because it needs no DRAM command and
-  would otherwise lose the CAS key to every write;
-* the ACT of an urgent read or urgent RMW read is picked in this bundle or
-  was picked in one of the two bundles before it.
-
-The last term covers the two cycles between an ACT and the first candidate
-that shows the opened row. Because tRCD is shorter than the write-to-read
-turnaround at every DDR4 speed bin from 1600 to 3200, every write CAS after
-the urgent ACT would move the first possible read CAS later. The drain
-therefore stops at the ACT at the latest. It does not stop earlier, because
-the cycle of the ACT is not known ahead of it.
-
-While ``near_q`` is clear, the mode decision leaves urgent reads out. Its
-read presence and read level are then taken from the other read candidates
-of the previous cycle (normal, aged and scrub reads, forwards and every RMW
-read) in place of ``rd_any`` and ``rd_prio``. With only urgent reads waiting
-for their rows, read mode is therefore left, or write mode kept, as if the
-read queue held none of them, and no write slot is needed. While ``near_q``
-is set, the levels of the whole queue apply as before. An urgent read above
-the write level then ends write mode, and no normal write CAS is picked in
-either mode. Aged and urgent writes are not stopped, and the aged-write slot
-is kept, because a paced urgent stream can leave no gap for a normal write.
-Normal reads keep their watermark batching, because their level is unchanged
-in either case. As for every mode change, the drain and run counters
-(``SCHED.drain_min``, ``drain_max`` and the 64-cycle guard) start again
-from zero when an urgent read ends a drain. The ``urgent_rd`` summary of the
-queues is no longer used.
-
-While an urgent read of a bank group waits for its row, a normal write CAS
-to that group loses the rank preference bit of the CAS key (``row_wait_q``,
-registered from the urgent miss candidates). The last writes before the
-read then tend to go to another bank group, so the read waits for tWTR_S
-instead of tWTR_L. This is a preference and not a block.
-
-The stop at the ACT is not exact. With the DDR4-3200 reset values (``PL`` of
-6 and the ``PHASE`` reset values) a read CAS can follow its ACT after 6
-cycles, but it can follow a write CAS only after 8 cycles in another bank
-group and after 10 cycles in the same group. A write in the ACT bundle therefore delays the
-urgent read by up to 2 or 4 cycles. The interface budget counts the 4
-cycles.
-
-The stop is global. After writes to one rank a read of the other rank waits
-only ``TURN.wtr_rank``, but read CAS issue only in read mode, so a drain of
-the other rank also ends at the urgent ACT.
-
-The checkable form of the rule, used by the tests, is this. While AGE
-leaves every write normal, no write command lies on the DFI after the bundle
-of a pending urgent read's ACT and before its RD, and the RD follows the ACT
-within 10 cycles at the DDR4-3200 reset values, plus 2 cycles for every
-other RD in between. While a lone urgent read waits for its ACT, no other
-ACT goes to its rank.
-
-The registers are fed by the registered candidates and by the ACT pick of
-the bundle, so the mode decision gains only a 2:1 select on the read
-presence and level.
-
-Under the load of acceptance B the drain gains little, because the urgent
-port keeps four reads outstanding and is served in about 31 cycles, so an
-urgent RD follows about every 8 cycles. Each RD costs the drain the
-turnarounds on both sides of it (about 11 cycles), and these windows
-overlap. ``urgent_bound`` (``make test``) measured a data-bus occupancy of
-23.0% to 23.5% on its six seeds with the change, against 19.1% and 19.5%
-on seeds 4 and 1 before it. The largest urgent latency was 84 cycles (seed
-5), and 66 and 70 cycles on seeds 1 and 4 both before and after the change.
 
 4.5 Timing checker
 ------------------

@@ -547,91 +547,3 @@ the device rules. The table gives each with its fix.
        mode whatever the count. A device that does not owe them takes them as
        pulled-in refreshes, for which the pull-in limit leaves room
      - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``
-
-8. Findings on urgent preemption
-================================
-
-The rule for just-in-time preemption of a write drain by an urgent read
-(architecture section 4.4.1) was reviewed in the same way before its RTL was
-changed. The reviewer worked the cases by hand from the reset values and ran
-nothing. The findings are listed in the table below. Row J7 came from a
-question of the review about urgent forwards.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 30 6 30 20
-
-   * - #
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - J1
-     - One rank drains page-miss writes at the tFAW limit. Drain ACTs picked
-       between an urgent read's PRE and its ACT take the tFAW slots, move its
-       ACT by 5 cycles, and with a direction-first ACT choice defer it until
-       the drain ends
-     - High
-     - No rule change. The reservation of the design stays in force: from
-       the cycle after an urgent read enters the queue until its row is
-       open, no ACT of a normal request goes to its rank, and the ACT key
-       puts the class first. The rule text now states it
-     - ``jit_drain`` (no other ACT to the rank while a lone urgent read
-       waits for its ACT)
-   * - J2
-     - An urgent port reads a closed bank every 8 cycles with three reads
-       outstanding. Between two urgent RDs no write CAS fits the turnaround,
-       so without the write slot no write issues for as long as the stream
-       lasts and every write misses its bound
-     - High
-     - No rule change. The stop applies to normal writes only, aged and
-       urgent writes keep their levels, and the aged-write slot is kept
-     - ``urgent_paced`` (the model checks every B against the write bound)
-   * - J3
-     - Two urgent reads wait at once. A stop test made against one of them
-       lets the drain delay the other, whose bank is closed and ready
-     - Medium
-     - No rule change. ``near_q`` is one flag over every pending urgent read
-       and urgent RMW read, so the first of them to reach its ACT stops the
-       drain. The exact per-read distance test proposed in the review is not
-       built, because it needs a distance compare per queued read on the pick
-       path. The stop at the ACT can cost a read up to 4 cycles, which the
-       budget of specification section 6.4 counts
-     - ``jit_drain`` seed 3 (two urgent reads outstanding)
-   * - J4
-     - With four urgent reads outstanding at minimum latency an urgent RD
-       follows every 6 to 8 cycles, and a write needs a gap of about 10, so
-       the acceptance B load may leave the drain little room
-     - Medium
-     - No target was taken from the 42% of the writes alone. The occupancy
-       under the load is measured and printed beside the figure of the
-       writes alone. The case was confirmed: 23.0% to 23.5% with the change
-       on all six seeds
-     - ``urgent_bound``
-   * - J5
-     - After writes to rank 0 a read of rank 1 waits only ``TURN.wtr_rank``
-       (2 cycles), so a stop at the urgent ACT ends a drain of the other rank
-       up to 6 cycles early
-     - Low
-     - Not fixed. A read CAS issues only in read mode, so a stop for one
-       rank ends the drain of both. The cost falls on two-rank loads only,
-       and acceptance B uses one rank
-     - None
-   * - J6
-     - The urgent budget of specification section 6.4 took 11 cycles for the
-       write recovery before the PRE. With the reset phases it takes 12
-       cycles, and 13 with the parity latency of 6 that ``LAT.pl`` resets to
-     - Low
-     - The budget now counts 13 cycles for the recovery and 4 cycles for a
-       write in the bundle of the urgent ACT, 77 cycles in all, which
-       leaves 51 of the 128
-     - None. The proposed directed test of a slot that ends with an aged
-       write to the urgent bank is not built
-   * - J7
-     - An urgent read served from the write queue (a forward) needs no DRAM
-       command, so it never reaches its ACT. Left out of the read level, it
-       would lose the CAS key to every write until the drain ended
-     - High
-     - An urgent forward candidate sets ``near_q``, so it ends write mode at
-       once, as before the change
-     - ``urgent_forward``

@@ -438,10 +438,7 @@ changes only between bundles, so the commands already on the DFI are never
 withdrawn. Read mode is left for write mode when a queued write can issue
 and any of the conditions in the table below holds. The class levels rise from normal to
 urgent, aged and aged urgent, and a write is aged once it passes
-``AGE.write``. An urgent read counts as a read in both tables only while it
-is near, which is from the cycle after its ACT is issued or after it is seen
-as a row hit (its row was open when it entered the queue) until its read
-command. Its PRE and ACT do not wait for read mode.
+``AGE.write``.
 
 .. list-table::
    :header-rows: 1
@@ -493,16 +490,6 @@ that write mode is left only when no queued write can issue.
 A write therefore reaches the devices without waiting for its age whenever
 the read queue is empty, and power-down and self-refresh are not held off by
 writes left below the low watermark.
-
-An urgent read that waits for its row therefore does not end a drain. Write
-commands continue in the other banks up to the bundle that carries the
-urgent read's ACT, or that first sees its row open, and stop in the next
-bundle. While an urgent read is near, no normal write command is issued, in
-either mode, and aged and urgent writes keep their levels. While an urgent
-read of a bank group waits for its row, the drain prefers writes to the
-other bank groups, and from the cycle after the read enters the queue until
-its ACT, no ACT of a normal request goes to its rank. An urgent read served
-from the write queue is near from its entry.
 
 6.2 Ordering and outcomes
 -------------------------
@@ -733,20 +720,17 @@ holds another row that the write slot has just written.
      - 2
    * - Write slot
      - 32
-   * - Write recovery before PRE (``CWL + PL + 4 + tWR`` = 50 nCK from the
-       WR phase to the PRE phase)
-     - 13
+   * - Write recovery before PRE (``CWL + 4 + tWR`` = 44 nCK), which covers
+       the write-to-read turnaround (32 nCK)
+     - 11
    * - ``tRP`` and ``tRCD`` (22 nCK each)
      - 12
-   * - Write-to-read turnaround beyond ``tRCD``, for a write in the bundle of
-       the urgent ACT to its bank group (``CWL + PL + 4 + tWTR_L`` = 38 nCK)
-     - 4
    * - CAS to the DFI, read latency and return (``RdRet`` + 3 + 1 R beat)
      - 14
    * - Total
-     - 77
+     - 71
 
-This leaves 51 cycles for three other queued urgent lines, tFAW and an aged
+This leaves 57 cycles for three other queued urgent lines, tFAW and an aged
 scrub read. A ZQCS slot adds the wait for PREA, ``tRP`` and ``tZQCS`` (11 + 6
 + 32 = 49 cycles), and a controller update adds the quiesce (up to 12 cycles)
 and the handshake, whose length the PHY decides. Either one on top of a write

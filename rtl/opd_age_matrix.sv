@@ -34,17 +34,8 @@ module opd_age_matrix #(
   // every user.
   logic [Depth-1:0] older_q[Depth];
   logic [Depth-1:0] in_slot_q[Depth];
-  logic [Depth-1:0] in_slot_rst[Depth];
   logic [Depth-1:0] ins_vec;
   logic [Depth-1:0] ins_peers;
-
-  // The full order starts with every lower entry older, so the same-slot
-  // rows start as the lower triangle to agree with it
-  always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      in_slot_rst[i] = FullOrder ? ~(~Depth'(0) << i) : '0;
-    end
-  end
 
   assign ins_vec = ins_valid_i ? (Depth'(1) << ins_idx_i) : '0;
 
@@ -56,7 +47,7 @@ module opd_age_matrix #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_slot_q <= in_slot_rst;
+      in_slot_q <= '{default: '0};
     end else begin
       for (int i = 0; i < Depth; i++) begin
         if (ins_vec[i]) begin
@@ -68,28 +59,18 @@ module opd_age_matrix #(
     end
   end
 
-  // Only the pairs above the diagonal hold a flop. The bit of pair i < j is
-  // set when entry j is older, and the pair below the diagonal reads its
-  // inverse, because of two live entries exactly one is the older.
   if (FullOrder) begin : g_full
-    for (genvar i = 0; i < Depth; i++) begin : g_row
-      assign older_q[i][i] = 1'b0;
-
-      for (genvar j = i + 1; j < Depth; j++) begin : g_pair
-        logic upper_q;
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            upper_q <= 1'b0;
-          end else if (ins_vec[i]) begin
-            upper_q <= 1'b1;
-          end else if (ins_vec[j]) begin
-            upper_q <= 1'b0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        older_q <= '{default: '0};
+      end else begin
+        for (int i = 0; i < Depth; i++) begin
+          if (ins_vec[i]) begin
+            older_q[i] <= ~ins_vec;
+          end else begin
+            older_q[i] <= older_q[i] & ~ins_vec;
           end
         end
-
-        assign older_q[i][j] = upper_q;
-        assign older_q[j][i] = !upper_q;
       end
     end
   end else begin : g_slot_only

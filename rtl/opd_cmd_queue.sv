@@ -6,9 +6,7 @@ module opd_cmd_queue
   import opd_pkg::*;
 #(
     parameter int unsigned RdqEntries = RdqDepth,
-    parameter int unsigned WrqEntries = WrqDepth,
-    // Ranks whose candidate groups are built, below MaxRanks only in layout
-    parameter int unsigned Ranks      = MaxRanks
+    parameter int unsigned WrqEntries = WrqDepth
 ) (
     input logic     clk_i,
     // The assertions use the reset as their disable condition
@@ -151,8 +149,7 @@ module opd_cmd_queue
   assign cam_fwd      = rprobe_valid && fwd_found;
 
   opd_rd_queue #(
-      .Depth(RdqEntries),
-      .Ranks(Ranks)
+      .Depth(RdqEntries)
   ) u_rd_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -198,8 +195,7 @@ module opd_cmd_queue
   );
 
   opd_wr_queue #(
-      .Depth(WrqEntries),
-      .Ranks(Ranks)
+      .Depth(WrqEntries)
   ) u_wr_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

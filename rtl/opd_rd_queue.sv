@@ -6,9 +6,7 @@ module opd_rd_queue
   import opd_pkg::*;
 #(
     // At most RdqDepth, smaller only in the formal proofs
-    parameter int unsigned Depth = RdqDepth,
-    // Ranks whose candidate groups are built, below MaxRanks only in layout
-    parameter int unsigned Ranks = MaxRanks
+    parameter int unsigned Depth = RdqDepth
 ) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
@@ -21,12 +19,12 @@ module opd_rd_queue
     input logic [3:0]           urgent_first_i,
 
     // Insertion
-    input  logic                        ins_valid_i,
-    input  opd_rq_ins_t                 ins_i,
+    input  logic                  ins_valid_i,
+    input  opd_rq_ins_t           ins_i,
     input  opd_rd_lend_t [NumPorts-1:0] lend_i,
-    input  logic                        ins_hit_i,
-    input  logic                        ins_hit_fill_i,
-    output logic         [     QIdxW:0] free_o,
+    input  logic                  ins_hit_i,
+    input  logic                  ins_hit_fill_i,
+    output logic        [QIdxW:0] free_o,
 
     // Read written in the previous cycle and its CAM result
     output logic                 pend_valid_o,
@@ -43,7 +41,7 @@ module opd_rd_queue
     output logic       [QIdxW-1:0] war_idx_o,
 
     // Write chain of a read promoted after its forward probe
-    output opd_widx_t chain_lend_o,
+    output opd_widx_t              chain_lend_o,
 
     // Bank readiness and pick of this cycle. Rank readiness and the write
     // entry and mode of the pick are not needed here.
@@ -84,40 +82,38 @@ module opd_rd_queue
   // ===========================================================================
 
   // Flags are vectors over the entries, fields are arrays
-  logic         [   Depth-1:0] valid_q;
-  logic         [   Depth-1:0] hit_q;
-  logic         [   Depth-1:0] prep_q;
-  logic         [   Depth-1:0] fwd_q;
-  logic         [   Depth-1:0] fwd_ready_q;
-  logic         [   Depth-1:0] rar_q;
-  logic         [   Depth-1:0] newest_q;
-  logic         [   Depth-1:0] lent_q;
-  logic         [   Depth-1:0] aged_q;
-  logic         [   Depth-1:0] chain_sent_q;
-  logic         [   Depth-1:0] rar_sent_q;
-  opd_daddr_t                  daddr_q      [Depth];
-  opd_cls_e                    cls_q        [Depth];
-  logic         [   PortW-1:0] port_q       [Depth];
-  logic         [ RobIdxW-1:0] slot_q       [Depth];
-  logic         [ PortIdW-1:0] tid_q        [Depth];
-  logic         [   QIdxW-1:0] fwd_idx_q    [Depth];
-  logic         [   QIdxW-1:0] rar_idx_q    [Depth];
-  logic         [    AgeW-1:0] age_q        [Depth];
-  opd_age_cls_e                age_cls_q    [Depth];
+  logic         [  Depth-1:0] valid_q;
+  logic         [  Depth-1:0] hit_q;
+  logic         [  Depth-1:0] prep_q;
+  logic         [  Depth-1:0] fwd_q;
+  logic         [  Depth-1:0] fwd_ready_q;
+  logic         [  Depth-1:0] rar_q;
+  logic         [  Depth-1:0] newest_q;
+  logic         [  Depth-1:0] lent_q;
+  logic         [  Depth-1:0] aged_q;
+  logic         [  Depth-1:0] chain_sent_q;
+  logic         [  Depth-1:0] rar_sent_q;
+  opd_daddr_t                 daddr_q      [Depth];
+  opd_cls_e                   cls_q        [Depth];
+  logic         [  PortW-1:0] port_q       [Depth];
+  logic         [RobIdxW-1:0] slot_q       [Depth];
+  logic         [PortIdW-1:0] tid_q        [Depth];
+  logic         [  QIdxW-1:0] fwd_idx_q    [Depth];
+  logic         [  QIdxW-1:0] rar_idx_q    [Depth];
+  logic         [   AgeW-1:0] age_q        [Depth];
+  opd_age_cls_e               age_cls_q    [Depth];
 
-  logic                        pend_valid_q;
+  logic                       pend_valid_q;
   opd_rd_lend_t [NumPorts-1:0] lend_q;
-  logic         [   QIdxW-1:0] pend_idx_q;
-  opd_cls_e                    pend_cls_q;
-  logic         [   Depth-1:0] pend_line_q;
-  logic         [     QIdxW:0] free_q;
+  logic         [  QIdxW-1:0] pend_idx_q;
+  opd_cls_e                   pend_cls_q;
+  logic         [  Depth-1:0] pend_line_q;
+  logic         [    QIdxW:0] free_q;
 
-  localparam int unsigned BuiltGroups = Ranks * NumBg;
-
-  logic [QIdxW-1:0] ins_idx;
-  logic [Depth-1:0] pend_vec;
-  logic             picked;
-  logic [Depth-1:0] picked_vec;
+  logic         [  QIdxW-1:0] ins_idx;
+  logic         [  Depth-1:0] pend_vec;
+  logic                       picked;
+  logic         [  Depth-1:0] picked_vec;
 
   assign ins_idx    = first_free(valid_q);
   assign pend_vec   = pend_valid_q ? (Depth'(1) << pend_idx_q) : '0;
@@ -332,23 +328,23 @@ module opd_rd_queue
       pend_cls_q   <= ins_i.cls;
       pend_line_q  <= ins_line;
       if (ins_valid_i) begin
-        valid_q[ins_idx]      <= 1'b1;
-        daddr_q[ins_idx]      <= ins_i.daddr;
-        cls_q[ins_idx]        <= ins_i.cls;
-        port_q[ins_idx]       <= ins_i.port;
-        slot_q[ins_idx]       <= ins_i.slot;
-        tid_q[ins_idx]        <= ins_i.tid;
-        hit_q[ins_idx]        <= ins_hit_i;
-        prep_q[ins_idx]       <= ins_hit_i;
-        fwd_q[ins_idx]        <= 1'b0;
-        fwd_ready_q[ins_idx]  <= 1'b0;
-        rar_q[ins_idx]        <= 1'b0;
-        newest_q[ins_idx]     <= 1'b0;
-        lent_q[ins_idx]       <= 1'b0;
+        valid_q[ins_idx]     <= 1'b1;
+        daddr_q[ins_idx]     <= ins_i.daddr;
+        cls_q[ins_idx]       <= ins_i.cls;
+        port_q[ins_idx]      <= ins_i.port;
+        slot_q[ins_idx]      <= ins_i.slot;
+        tid_q[ins_idx]       <= ins_i.tid;
+        hit_q[ins_idx]       <= ins_hit_i;
+        prep_q[ins_idx]      <= ins_hit_i;
+        fwd_q[ins_idx]       <= 1'b0;
+        fwd_ready_q[ins_idx] <= 1'b0;
+        rar_q[ins_idx]       <= 1'b0;
+        newest_q[ins_idx]    <= 1'b0;
+        lent_q[ins_idx]      <= 1'b0;
         chain_sent_q[ins_idx] <= 1'b0;
         rar_sent_q[ins_idx]   <= 1'b0;
-        age_q[ins_idx]        <= ins_i.age;
-        aged_q[ins_idx]       <= 1'b0;
+        age_q[ins_idx]       <= ins_i.age;
+        aged_q[ins_idx]      <= 1'b0;
         unique case (ins_i.cls)
           ClsUrgent: age_cls_q[ins_idx] <= AgeClsUrgent;
           ClsScrub:  age_cls_q[ins_idx] <= AgeClsScrub;
@@ -366,23 +362,19 @@ module opd_rd_queue
   // Eligibility and priority
   // ===========================================================================
 
-  logic      [   Depth-1:0] urgent;
-  logic      [   Depth-1:0] dram;
-  logic      [   Depth-1:0] cas_elig;
-  logic      [   Depth-1:0] miss_elig;
-  logic      [   Depth-1:0] fwd_elig;
-  opd_prio_e                prio       [Depth];
-  logic      [  GroupW-1:0] group      [Depth];
-  logic      [   Depth-1:0] older      [Depth];
-  logic      [   Depth-1:0] group_age  [Depth];
-  logic      [         0:0] no_group   [Depth];
-  logic      [         2:0] cas_key    [Depth];
-  logic      [         2:0] miss_key   [Depth];
-  logic      [         2:0] fwd_key    [Depth];
-  logic      [   Depth-1:0] built;
-  logic      [NumBanks-1:0] miss_ready;
-
-  assign miss_ready = ready_i.act | ready_i.pre;
+  logic      [ Depth-1:0] urgent;
+  logic      [ Depth-1:0] dram;
+  logic      [ Depth-1:0] cas_elig;
+  logic      [ Depth-1:0] miss_elig;
+  logic      [ Depth-1:0] fwd_elig;
+  opd_prio_e              prio      [Depth];
+  logic      [GroupW-1:0] group     [Depth];
+  logic      [ Depth-1:0] older     [Depth];
+  logic      [ Depth-1:0] group_age [Depth];
+  logic      [       0:0] no_group  [Depth];
+  logic      [       2:0] cas_key   [Depth];
+  logic      [       2:0] miss_key  [Depth];
+  logic      [       2:0] fwd_key   [Depth];
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -393,11 +385,12 @@ module opd_rd_queue
       miss_elig[i] = dram[i] && !rar_q[i] && !hit_q[i];
       fwd_elig[i] = valid_q[i] && fwd_q[i] && fwd_ready_q[i] && !pend_vec[i];
       group[i] = {daddr_q[i].rank, daddr_q[i].bg};
-      built[i] = int'(daddr_q[i].rank) < Ranks;
       no_group[i] = 1'b0;
       // Within a priority, entries whose bank is ready now come first
       cas_key[i] = {prio[i], ready_i.rd[bank_index(daddr_q[i])]};
-      miss_key[i] = {prio[i], miss_ready[bank_index(daddr_q[i])]};
+      miss_key[i] = {
+        prio[i], ready_i.act[bank_index(daddr_q[i])] || ready_i.pre[bank_index(daddr_q[i])]
+      };
       fwd_key[i] = {prio[i], 1'b0};
     end
   end
@@ -420,18 +413,18 @@ module opd_rd_queue
   // First pick stage
   // ===========================================================================
 
-  logic [Depth-1:0] cas_sel [BuiltGroups];
-  logic [Depth-1:0] miss_sel[BuiltGroups];
-  logic [Depth-1:0] fwd_sel [          1];
+  logic [Depth-1:0] cas_sel [NumGroups];
+  logic [Depth-1:0] miss_sel[NumGroups];
+  logic [Depth-1:0] fwd_sel [        1];
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(BuiltGroups),
+      .NumSlots(NumGroups),
       .SlotW   (GroupW)
   ) u_pick_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (cas_elig & built),
+      .elig_i (cas_elig),
       .key_i  (cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -440,12 +433,12 @@ module opd_rd_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(BuiltGroups),
+      .NumSlots(NumGroups),
       .SlotW   (GroupW)
   ) u_pick_miss (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (miss_elig & built),
+      .elig_i (miss_elig),
       .key_i  (miss_key),
       .slot_i (group),
       .older_i(group_age),
@@ -470,30 +463,21 @@ module opd_rd_queue
   // Candidate registers
   // ===========================================================================
 
-  // Rank and bank group are fixed by the slot and are not selected per
-  // entry. Only the forward candidate carries widx, because the write queue
-  // ignores it on a read pick.
   opd_qcand_t entry_cand[Depth];
-  opd_qcand_t group_cand[Depth];
   opd_qcand_t ins_cand;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      entry_cand[i]            = '0;
-      entry_cand[i].valid      = 1'b1;
-      entry_cand[i].scrub      = (cls_q[i] == ClsScrub);
-      entry_cand[i].prio       = prio[i];
-      entry_cand[i].age        = (|age_q[i][AgeW-1:AgeKeyW]) ? '1 : age_q[i][AgeKeyW-1:0];
-      entry_cand[i].idx        = QIdxW'(i);
-      entry_cand[i].widx       = fwd_idx_q[i];
-      entry_cand[i].port       = port_q[i];
-      entry_cand[i].slot       = slot_q[i];
-      entry_cand[i].daddr      = daddr_q[i];
-
-      group_cand[i]            = entry_cand[i];
-      group_cand[i].widx       = '0;
-      group_cand[i].daddr.rank = '0;
-      group_cand[i].daddr.bg   = '0;
+      entry_cand[i]       = '0;
+      entry_cand[i].valid = 1'b1;
+      entry_cand[i].scrub = (cls_q[i] == ClsScrub);
+      entry_cand[i].prio  = prio[i];
+      entry_cand[i].age   = (|age_q[i][AgeW-1:AgeKeyW]) ? '1 : age_q[i][AgeKeyW-1:0];
+      entry_cand[i].idx   = QIdxW'(i);
+      entry_cand[i].widx  = fwd_idx_q[i];
+      entry_cand[i].port  = port_q[i];
+      entry_cand[i].slot  = slot_q[i];
+      entry_cand[i].daddr = daddr_q[i];
     end
 
     ins_cand       = '0;
@@ -519,17 +503,6 @@ module opd_rd_queue
     return result;
   endfunction
 
-  // Group candidate with the slot fields put back
-  function automatic opd_qcand_t select_group(logic [Depth-1:0] sel, opd_qcand_t cand[Depth],
-                                              logic [GroupW-1:0] slot);
-    opd_qcand_t result;
-    result = select_cand(sel, cand);
-    if (|sel) begin
-      {result.daddr.rank, result.daddr.bg} = slot;
-    end
-    return result;
-  endfunction
-
   // The entry picked in this cycle is dropped from its slot. An empty slot
   // takes the read being written so that an idle read is picked next cycle.
   opd_qcand_grp_t cas_d;
@@ -538,13 +511,11 @@ module opd_rd_queue
   logic           ins_group_match;
 
   always_comb begin
-    cas_d  = '0;
-    miss_d = '0;
-    for (int r = 0; r < Ranks; r++) begin
+    for (int r = 0; r < MaxRanks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
         ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
 
-        cas_d[r][g] = select_group(cas_sel[r*NumBg+g], group_cand, GroupW'(r * NumBg + g));
+        cas_d[r][g] = select_cand(cas_sel[r*NumBg+g], entry_cand);
         if (picked && (cas_d[r][g].idx == ctl_i.rq_idx)) begin
           cas_d[r][g].valid = 1'b0;
         end
@@ -552,7 +523,7 @@ module opd_rd_queue
           cas_d[r][g] = ins_cand;
         end
 
-        miss_d[r][g] = select_group(miss_sel[r*NumBg+g], group_cand, GroupW'(r * NumBg + g));
+        miss_d[r][g] = select_cand(miss_sel[r*NumBg+g], entry_cand);
         if (picked && (miss_d[r][g].idx == ctl_i.rq_idx)) begin
           miss_d[r][g].valid = 1'b0;
         end
@@ -702,10 +673,6 @@ module opd_rd_queue
   // ===========================================================================
   // Assertions
   // ===========================================================================
-
-  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
-    $fatal(1, "opd_rd_queue: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
-  end
 
 `ifndef SYNTHESIS
   a_ins_not_full :

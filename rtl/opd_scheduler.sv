@@ -19,11 +19,8 @@ module opd_scheduler
     input opd_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // First pick stage. The urgent_rd summary is left unused, because the
-    // urgent lead below replaces it.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // First pick stage
     input  opd_sched_cand_t cand_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output opd_sched_ctl_t  ctl_o,
 
     // Bank state
@@ -120,34 +117,26 @@ module opd_scheduler
   // Read and write modes
   // ===========================================================================
 
-  logic                   write_q;
-  logic                   write_now;
-  logic      [DrainW-1:0] drain_q;
-  logic      [DrainW-1:0] drain_d;
-  logic      [DrainW-1:0] run_q;
-  logic      [DrainW-1:0] run_d;
-  logic      [StallW-1:0] stall_q;
-  logic      [StallW-1:0] stall_d;
-  logic                   owed_q;
-  logic      [       1:0] rd_level;
-  logic      [       1:0] wr_level;
-  logic                   wm_high_q;
-  logic                   wm_low_q;
-  logic                   drain_min_q;
-  logic                   drain_max_q;
-  logic                   run_min_q;
-  logic                   stalled_q;
-  logic                   leave_by_max;
+  logic              write_q;
+  logic              write_now;
+  logic [DrainW-1:0] drain_q;
+  logic [DrainW-1:0] drain_d;
+  logic [DrainW-1:0] run_q;
+  logic [DrainW-1:0] run_d;
+  logic [StallW-1:0] stall_q;
+  logic [StallW-1:0] stall_d;
+  logic              owed_q;
+  logic [       1:0] rd_level;
+  logic [       1:0] wr_level;
+  logic              wm_high_q;
+  logic              wm_low_q;
+  logic              drain_min_q;
+  logic              drain_max_q;
+  logic              run_min_q;
+  logic              stalled_q;
+  logic              leave_by_max;
 
-  logic                   read_any;
-  logic                   near_q;
-  logic                   other_any_q;
-  opd_prio_e              other_prio_q;
-
-  // An urgent read counts only once it is near, so its PRE and ACT wait
-  // in write mode while the drain goes on in other banks
-  assign read_any = near_q ? cand_i.rd_any : other_any_q;
-  assign rd_level = !read_any ? 2'd0 : near_q ? cand_i.rd_prio : other_prio_q;
+  assign rd_level = cand_i.rd_any ? cand_i.rd_prio : 2'd0;
   assign wr_level = cand_i.wr_any ? cand_i.wr_prio : 2'd0;
 
   // ===========================================================================
@@ -203,7 +192,7 @@ module opd_scheduler
     leave_by_max = 1'b0;
     if (!write_q) begin
       if (cand_i.wr_any &&
-          (!read_any || slot_due_q ||
+          (!cand_i.rd_any || slot_due_q ||
            (wr_level > rd_level) ||
            ((wr_level == rd_level) && (wr_level != 2'd0) && run_min_q) ||
            ((rd_level == 2'd0) && wm_high_q && !owed_q) ||
@@ -213,7 +202,7 @@ module opd_scheduler
     end else begin
       if (!cand_i.wr_any) begin
         write_now = 1'b0;
-      end else if (read_any && !slot_hold) begin
+      end else if (cand_i.rd_any && !slot_hold) begin
         if ((rd_level > wr_level) ||
             ((rd_level == wr_level) && (rd_level != 2'd0) && drain_min_q) ||
             ((wr_level == 2'd0) && wm_low_q && drain_min_q)) begin
@@ -251,18 +240,12 @@ module opd_scheduler
   // Rank preference and RMW credit
   // ===========================================================================
 
-  logic [   RankW-1:0]            cur_rank_q;
-  logic [   RankW-1:0]            cur_rank_d;
-  logic [         7:0]            rank_cnt_q;
-  logic [         7:0]            rank_cnt_d;
-  logic                           switch_due_q;
-  logic [ CreditW-1:0]            credit_q;
-
-  logic [MaxRanks-1:0][NumBg-1:0] row_wait_q;
-
-  function automatic logic is_urgent(opd_prio_e prio);
-    return (prio == PrioUrgent) || (prio == PrioAgedUrgent);
-  endfunction
+  logic [  RankW-1:0] cur_rank_q;
+  logic [  RankW-1:0] cur_rank_d;
+  logic [        7:0] rank_cnt_q;
+  logic [        7:0] rank_cnt_d;
+  logic               switch_due_q;
+  logic [CreditW-1:0] credit_q;
 
   function automatic logic rank_pref(opd_prio_e prio, logic [RankW-1:0] rank, logic [RankW-1:0] cur,
                                      logic due);
@@ -325,7 +308,7 @@ module opd_scheduler
         QopWrite: begin
           cas_ok[c] = write_now && ready_i.wr[bank] && bank_free &&
                       !held[cas_cand[c].daddr.rank] &&
-                      (!near_q || favored);
+                      (!cand_i.urgent_rd[cas_cand[c].daddr.rank] || favored);
           dir = 1'b1;
         end
         default: begin
@@ -335,16 +318,13 @@ module opd_scheduler
       endcase
       cas_ok[c] = cas_ok[c] && cas_cand[c].valid && !stop;
 
-      // A forward costs no rank switch. A normal write to the group of an
-      // urgent read that waits for its row comes last, so the drain ends in
-      // another group and the read waits for tWTR_S only.
+      // A forward costs no rank switch
       cas_key[c] = {
         dir,
         cas_cand[c].prio,
-        (cas_op[c] == QopFwd) || from_wdb[c] || (rank_pref(
+        (cas_op[c] == QopFwd) || from_wdb[c] || rank_pref(
           cas_cand[c].prio, cas_cand[c].daddr.rank, cur_rank_q, switch_due_q
-        ) && !((cas_op[c] == QopWrite) && !favored &&
-               row_wait_q[cas_cand[c].daddr.rank][cas_cand[c].daddr.bg])),
+        ),
         cas_cand[c].age
       };
 
@@ -515,19 +495,14 @@ module opd_scheduler
   opd_act_t   act_pick;
   opd_daddr_t pre_daddr;
   logic       pre_valid;
-  logic       urgent_act_now;
 
   always_comb begin
-    act_pick       = '0;
-    pre_daddr      = '0;
-    urgent_act_now = 1'b0;
+    act_pick  = '0;
+    pre_daddr = '0;
     for (int m = 0; m < NumMiss; m++) begin
       if (act_sel[m]) begin
         act_pick.valid = 1'b1;
         act_pick.daddr |= miss_cand[m].daddr;
-      end
-      if (act_sel[m] && miss_rd[m] && is_urgent(miss_cand[m].prio)) begin
-        urgent_act_now = 1'b1;
       end
       if (pre_sel[m]) begin
         pre_daddr |= miss_cand[m].daddr;
@@ -536,87 +511,6 @@ module opd_scheduler
   end
 
   assign pre_valid = |pre_sel;
-
-  // ===========================================================================
-  // Urgent read lead
-  // ===========================================================================
-
-  // tRCD is shorter than the write-to-read turnaround at every DDR4 speed
-  // bin, so once an urgent read's ACT is picked each further write CAS
-  // delays its read CAS. The read queue shows the opened row two cycles
-  // after the ACT, and the ACT itself covers that gap.
-  logic [         1:0]            urgent_act_q;
-  logic                           near_d;
-  logic                           other_any_d;
-  logic                           other_aged_d;
-  logic                           other_urgent_d;
-  logic                           other_top_d;
-  logic [MaxRanks-1:0][NumBg-1:0] row_wait_d;
-
-  always_comb begin
-    near_d         = (urgent_act_now && !replay_busy_i && !init_busy_i) || (|urgent_act_q);
-    other_any_d    = 1'b0;
-    other_aged_d   = 1'b0;
-    other_urgent_d = 1'b0;
-    other_top_d    = 1'b0;
-    row_wait_d     = '0;
-    for (int r = 0; r < Ranks; r++) begin
-      for (int g = 0; g < NumBg; g++) begin
-        // Urgent reads with their row open
-        if ((cand_i.rd_cas[r][g].valid && is_urgent(
-                cand_i.rd_cas[r][g].prio
-            )) || (cand_i.rmw_cas[r][g].valid && is_urgent(
-                cand_i.rmw_cas[r][g].prio
-            ))) begin
-          near_d = 1'b1;
-        end
-        row_wait_d[r][g] = cand_i.rd_miss[r][g].valid && is_urgent(cand_i.rd_miss[r][g].prio);
-
-        // Other reads and every RMW read keep the levels of the queue
-        other_any_d |= (cand_i.rd_cas[r][g].valid && !is_urgent(
-            cand_i.rd_cas[r][g].prio
-        )) || (cand_i.rd_miss[r][g].valid && !is_urgent(
-            cand_i.rd_miss[r][g].prio
-        )) || cand_i.rmw_cas[r][g].valid ||
-            (cand_i.wq_miss[r][g].valid && cand_i.wq_miss[r][g].rmw);
-        other_aged_d |= (cand_i.rd_cas[r][g].valid && (cand_i.rd_cas[r][g].prio == PrioAged)) ||
-                        (cand_i.rd_miss[r][g].valid && (cand_i.rd_miss[r][g].prio == PrioAged)) ||
-                        (cand_i.rmw_cas[r][g].valid && (cand_i.rmw_cas[r][g].prio == PrioAged)) ||
-                        (cand_i.wq_miss[r][g].valid && cand_i.wq_miss[r][g].rmw &&
-                         (cand_i.wq_miss[r][g].prio == PrioAged));
-        other_urgent_d |= (cand_i.rmw_cas[r][g].valid &&
-                           (cand_i.rmw_cas[r][g].prio == PrioUrgent)) ||
-                          (cand_i.wq_miss[r][g].valid && cand_i.wq_miss[r][g].rmw &&
-                           (cand_i.wq_miss[r][g].prio == PrioUrgent));
-        other_top_d |= (cand_i.rmw_cas[r][g].valid &&
-                        (cand_i.rmw_cas[r][g].prio == PrioAgedUrgent)) ||
-                       (cand_i.wq_miss[r][g].valid && cand_i.wq_miss[r][g].rmw &&
-                        (cand_i.wq_miss[r][g].prio == PrioAgedUrgent));
-      end
-    end
-    // An urgent forward needs read mode to win the CAS key, and no turnaround
-    near_d |= cand_i.fwd.valid && is_urgent(cand_i.fwd.prio);
-    other_any_d |= cand_i.fwd.valid && !is_urgent(cand_i.fwd.prio);
-    other_aged_d |= cand_i.fwd.valid && (cand_i.fwd.prio == PrioAged);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      near_q       <= 1'b0;
-      urgent_act_q <= '0;
-      other_any_q  <= 1'b0;
-      other_prio_q <= PrioNormal;
-      row_wait_q   <= '0;
-    end else begin
-      near_q <= near_d;
-      urgent_act_q <= {urgent_act_q[0], urgent_act_now && !replay_busy_i && !init_busy_i};
-      other_any_q <= other_any_d;
-      other_prio_q <= other_top_d ? PrioAgedUrgent :
-                      other_aged_d ? PrioAged :
-                      other_urgent_d ? PrioUrgent : PrioNormal;
-      row_wait_q <= row_wait_d;
-    end
-  end
 
   // ===========================================================================
   // Page timer
@@ -862,22 +756,12 @@ module opd_scheduler
   logic [BankW-1:0] a_pre_bank;
   logic             a_cas_dram;
   logic             a_pre_valid;
-  logic             a_normal_write;
 
   assign a_cas_bank  = bank_index(pick_o.cas.daddr);
   assign a_act_bank  = bank_index(pick_o.act.daddr);
   assign a_pre_bank  = {pick_o.mc.rank, pick_o.mc.bg, pick_o.mc.ba};
   assign a_cas_dram  = pick_o.cas.valid && (pick_o.cas.kind != CasFwd);
   assign a_pre_valid = pick_o.mc.cmd == McPre;
-
-  always_comb begin
-    a_normal_write = 1'b0;
-    for (int c = 0; c < NumCas; c++) begin
-      if (cas_sel[c] && (cas_op[c] == QopWrite) && (cas_cand[c].prio == PrioNormal)) begin
-        a_normal_write = 1'b1;
-      end
-    end
-  end
 
   a_cas_act_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -928,9 +812,6 @@ module opd_scheduler
 
   a_gnt_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mnt_gnt_o));
-
-  a_near_no_normal_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) near_q |-> !a_normal_write);
 `endif
 
 endmodule

@@ -5,9 +5,7 @@
 module opd_wr_queue
   import opd_pkg::*;
 #(
-    parameter int unsigned Depth = WrqDepth,
-    // Ranks whose candidate groups are built, below MaxRanks only in layout
-    parameter int unsigned Ranks = MaxRanks
+    parameter int unsigned Depth = WrqDepth
 ) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
@@ -45,7 +43,7 @@ module opd_wr_queue
     output logic                   fwd_ready_o,
 
     // Chain of a forward source, lent the urgent class by a promoted read
-    input opd_widx_t chain_lend_i,
+    input  opd_widx_t              chain_lend_i,
 
     // Bank readiness and pick of this cycle, rank readiness unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -100,14 +98,14 @@ module opd_wr_queue
   logic         [Depth-1:0] lent_q;
   logic         [Depth-1:0] aged_q;
   logic         [Depth-1:0] link_full_q;
-  opd_daddr_t               daddr_q      [Depth];
-  logic         [PortW-1:0] port_q       [Depth];
-  logic         [QIdxW-1:0] waw_idx_q    [Depth];
-  logic         [QIdxW-1:0] war_idx_q    [Depth];
-  logic         [ AgeW-1:0] age_q        [Depth];
-  opd_age_cls_e             age_cls_q    [Depth];
-  logic         [ PinW-1:0] pins_q       [Depth];
-  logic         [      7:0] window_q     [Depth];
+  opd_daddr_t               daddr_q        [Depth];
+  logic         [PortW-1:0] port_q         [Depth];
+  logic         [QIdxW-1:0] waw_idx_q      [Depth];
+  logic         [QIdxW-1:0] war_idx_q      [Depth];
+  logic         [ AgeW-1:0] age_q          [Depth];
+  opd_age_cls_e             age_cls_q      [Depth];
+  logic         [ PinW-1:0] pins_q         [Depth];
+  logic         [      7:0] window_q       [Depth];
 
   logic                     pend_valid_q;
   logic         [QIdxW-1:0] pend_idx_q;
@@ -116,17 +114,15 @@ module opd_wr_queue
   logic         [  QIdxW:0] free_q;
   logic         [  QIdxW:0] pending_q;
 
-  localparam int unsigned BuiltGroups = Ranks * NumBg;
-
-  logic [QIdxW-1:0] ins_idx;
-  logic [Depth-1:0] ins_vec;
-  logic [Depth-1:0] pend_vec;
-  logic             cas_picked;
-  logic             rmw_picked;
-  logic             rd_picked;
-  logic [Depth-1:0] cas_picked_vec;
-  logic [Depth-1:0] merge_done_vec;
-  logic             wdb_merge_pick;
+  logic         [QIdxW-1:0] ins_idx;
+  logic         [Depth-1:0] ins_vec;
+  logic         [Depth-1:0] pend_vec;
+  logic                     cas_picked;
+  logic                     rmw_picked;
+  logic                     rd_picked;
+  logic         [Depth-1:0] cas_picked_vec;
+  logic         [Depth-1:0] merge_done_vec;
+  logic                     wdb_merge_pick;
 
   assign ins_idx        = first_free(valid_q);
   assign ins_idx_o      = ins_idx;
@@ -232,9 +228,9 @@ module opd_wr_queue
 
   // The line of the named source is registered first, and the chain is
   // matched a cycle later, so neither step adds to the probe path
-  logic                   lend_valid_q;
-  opd_daddr_t             lend_daddr_q;
-  logic       [Depth-1:0] lend_chain;
+  logic             lend_valid_q;
+  opd_daddr_t       lend_daddr_q;
+  logic [Depth-1:0] lend_chain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,7 +245,7 @@ module opd_wr_queue
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
       lend_chain[j] = lend_valid_q && valid_q[j] && cam_q[j] && !cas_done_q[j] &&
-          same_line(daddr_q[j], lend_daddr_q);
+                      same_line(daddr_q[j], lend_daddr_q);
     end
   end
 
@@ -423,23 +419,19 @@ module opd_wr_queue
   // Eligibility and priority
   // ===========================================================================
 
-  logic      [   Depth-1:0] urgent;
-  logic      [   Depth-1:0] live;
-  logic      [   Depth-1:0] wr_cas_elig;
-  logic      [   Depth-1:0] rmw_cas_elig;
-  logic      [   Depth-1:0] miss_elig;
-  logic      [   Depth-1:0] rmw_wait;
-  logic      [   Depth-1:0] wdb_elig;
-  opd_prio_e                prio         [Depth];
-  logic      [  GroupW-1:0] group        [Depth];
-  logic      [   Depth-1:0] group_age    [Depth];
-  logic      [         2:0] wr_cas_key   [Depth];
-  logic      [         2:0] rmw_cas_key  [Depth];
-  logic      [         3:0] miss_key     [Depth];
-  logic      [   Depth-1:0] built;
-  logic      [NumBanks-1:0] miss_ready;
-
-  assign miss_ready = ready_i.act | ready_i.pre;
+  logic      [ Depth-1:0] urgent;
+  logic      [ Depth-1:0] live;
+  logic      [ Depth-1:0] wr_cas_elig;
+  logic      [ Depth-1:0] rmw_cas_elig;
+  logic      [ Depth-1:0] miss_elig;
+  logic      [ Depth-1:0] rmw_wait;
+  logic      [ Depth-1:0] wdb_elig;
+  opd_prio_e              prio         [Depth];
+  logic      [GroupW-1:0] group        [Depth];
+  logic      [ Depth-1:0] group_age    [Depth];
+  logic      [       2:0] wr_cas_key   [Depth];
+  logic      [       2:0] rmw_cas_key  [Depth];
+  logic      [       3:0] miss_key     [Depth];
 
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
@@ -455,12 +447,15 @@ module opd_wr_queue
                     rmw_wait[j] && link_full_q[j];
       miss_elig[j] = live[j] && !hit_q[j] && (partial_q[j] ? !rmw_done_q[j] : !war_q[j]);
       group[j] = {daddr_q[j].rank, daddr_q[j].bg};
-      built[j] = int'(daddr_q[j].rank) < Ranks;
       // Within a priority, entries whose bank is ready now come first
       wr_cas_key[j] = {prio[j], ready_i.wr[bank_index(daddr_q[j])]};
       rmw_cas_key[j] = {prio[j], ready_i.rd[bank_index(daddr_q[j])] || waw_q[j]};
       // Misses of the current direction come next
-      miss_key[j] = {prio[j], rmw_wait[j] ^ ctl_i.write_mode, miss_ready[bank_index(daddr_q[j])]};
+      miss_key[j] = {
+        prio[j],
+        rmw_wait[j] ^ ctl_i.write_mode,
+        ready_i.act[bank_index(daddr_q[j])] || ready_i.pre[bank_index(daddr_q[j])]
+      };
     end
   end
 
@@ -486,18 +481,18 @@ module opd_wr_queue
   // First pick stage
   // ===========================================================================
 
-  logic [Depth-1:0] wr_cas_sel [BuiltGroups];
-  logic [Depth-1:0] rmw_cas_sel[BuiltGroups];
-  logic [Depth-1:0] miss_sel   [BuiltGroups];
+  logic [Depth-1:0] wr_cas_sel [NumGroups];
+  logic [Depth-1:0] rmw_cas_sel[NumGroups];
+  logic [Depth-1:0] miss_sel   [NumGroups];
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(BuiltGroups),
+      .NumSlots(NumGroups),
       .SlotW   (GroupW)
   ) u_pick_wr_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (wr_cas_elig & built),
+      .elig_i (wr_cas_elig),
       .key_i  (wr_cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -506,12 +501,12 @@ module opd_wr_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(BuiltGroups),
+      .NumSlots(NumGroups),
       .SlotW   (GroupW)
   ) u_pick_rmw_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i ((rmw_cas_elig | wdb_elig) & built),
+      .elig_i (rmw_cas_elig | wdb_elig),
       .key_i  (rmw_cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -520,13 +515,13 @@ module opd_wr_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(BuiltGroups),
+      .NumSlots(NumGroups),
       .SlotW   (GroupW),
       .KeyW    (4)
   ) u_pick_miss (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (miss_elig & built),
+      .elig_i (miss_elig),
       .key_i  (miss_key),
       .slot_i (group),
       .older_i(group_age),
@@ -537,43 +532,29 @@ module opd_wr_queue
   // Candidate registers
   // ===========================================================================
 
-  // Rank and bank group are fixed by the slot and are not selected per
-  // entry. Write CAS and miss candidates have no chain dependency, so their
-  // widx is their own index, and only the RMW candidate selects it.
   opd_qcand_t entry_cand[Depth];
-  opd_qcand_t own_cand  [Depth];
 
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
-      entry_cand[j]            = '0;
-      entry_cand[j].valid      = 1'b1;
-      entry_cand[j].rmw        = rmw_wait[j];
-      entry_cand[j].prio       = prio[j];
-      entry_cand[j].age        = (|age_q[j][AgeW-1:AgeKeyW]) ? '1 : age_q[j][AgeKeyW-1:0];
-      entry_cand[j].idx        = QIdxW'(j);
-      entry_cand[j].widx       = waw_q[j] ? waw_idx_q[j] : QIdxW'(j);
-      entry_cand[j].port       = port_q[j];
-      entry_cand[j].daddr      = daddr_q[j];
-      entry_cand[j].daddr.rank = '0;
-      entry_cand[j].daddr.bg   = '0;
-
-      own_cand[j]              = entry_cand[j];
-      own_cand[j].widx         = '0;
+      entry_cand[j]       = '0;
+      entry_cand[j].valid = 1'b1;
+      entry_cand[j].rmw   = rmw_wait[j];
+      entry_cand[j].prio  = prio[j];
+      entry_cand[j].age   = (|age_q[j][AgeW-1:AgeKeyW]) ? '1 : age_q[j][AgeKeyW-1:0];
+      entry_cand[j].idx   = QIdxW'(j);
+      entry_cand[j].widx  = waw_q[j] ? waw_idx_q[j] : QIdxW'(j);
+      entry_cand[j].port  = port_q[j];
+      entry_cand[j].daddr = daddr_q[j];
     end
   end
 
-  // Group candidate with the slot fields put back
-  function automatic opd_qcand_t select_cand(logic [Depth-1:0] sel, opd_qcand_t cand[Depth],
-                                             logic [GroupW-1:0] slot);
+  function automatic opd_qcand_t select_cand(logic [Depth-1:0] sel, opd_qcand_t cand[Depth]);
     opd_qcand_t result;
     result = '0;
     for (int j = 0; j < Depth; j++) begin
       if (sel[j]) begin
         result |= cand[j];
       end
-    end
-    if (|sel) begin
-      {result.daddr.rank, result.daddr.bg} = slot;
     end
     return result;
   endfunction
@@ -587,16 +568,11 @@ module opd_wr_queue
   assign wq_picked = cas_picked || rmw_picked;
 
   always_comb begin
-    wr_cas_d  = '0;
-    rmw_cas_d = '0;
-    miss_d    = '0;
-    for (int r = 0; r < Ranks; r++) begin
+    for (int r = 0; r < MaxRanks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        wr_cas_d[r][g] = select_cand(wr_cas_sel[r*NumBg+g], own_cand, GroupW'(r * NumBg + g));
-        rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand, GroupW'(r * NumBg + g));
-        miss_d[r][g] = select_cand(miss_sel[r*NumBg+g], own_cand, GroupW'(r * NumBg + g));
-        wr_cas_d[r][g].widx = wr_cas_d[r][g].idx;
-        miss_d[r][g].widx = miss_d[r][g].idx;
+        wr_cas_d[r][g]  = select_cand(wr_cas_sel[r*NumBg+g], entry_cand);
+        rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand);
+        miss_d[r][g]    = select_cand(miss_sel[r*NumBg+g], entry_cand);
         if (wq_picked && (wr_cas_d[r][g].idx == ctl_i.wq_idx)) begin
           wr_cas_d[r][g].valid = 1'b0;
         end
@@ -746,10 +722,6 @@ module opd_wr_queue
   // ===========================================================================
   // Assertions
   // ===========================================================================
-
-  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
-    $fatal(1, "opd_wr_queue: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
-  end
 
 `ifndef SYNTHESIS
   a_ins_not_full :

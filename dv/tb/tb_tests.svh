@@ -434,7 +434,6 @@ endtask
 `include "tb_tests_recovery.svh"
 `include "tb_tests_deadline.svh"
 `include "tb_tests_corner.svh"
-`include "tb_tests_sched.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -519,9 +518,6 @@ task automatic run_test(string name);
     "alert_ref_sre_4x":   test_alert_ref_sre(4);
     "urgent_promote":     test_urgent_promote();
     "reset_in_recovery":  test_reset_in_recovery();
-    "jit_drain":          test_jit_drain();
-    "urgent_paced":       test_urgent_paced();
-    "urgent_forward":     test_urgent_forward();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
