@@ -2121,24 +2121,60 @@ apart the router met a metal spacing violation between the ``clk_i`` and
 -----------------------
 
 The full design is synthesized and timed at the slow corner by
-``make synth``. Its figures are given in the table below.
+``make synth``, with ideal clocks and wires. Two runs are given in the table
+below. The first is of the RTL before the module splits of section 2. The
+second added the splits, a just-in-time urgent preemption in the scheduler
+and a narrower candidate select in the queues. The preemption and the select
+were taken back out because of its result, so the current RTL is the first
+with the splits, which are proved equal to the modules they replace and have
+not been synthesized alone.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - Result
+     - Before the splits
+     - With the splits, the preemption and the select
    * - Cells
-     - 882,357
+     - 1,168,211
+     - 1,157,768
    * - Cell area
-     - 115,754 um2
+     - 149,031 um2
+     - 147,087 um2
+   * - Command queue, cells and area
+     - 525,818 and 60,300 um2
+     - 506,347 and 57,618 um2
    * - Worst setup slack, WC
-     - -594.9 ps
+     - +3.9 ps
+     - -72.2 ps
    * - Failing endpoints, WC
-     - 7,397
+     - 0
+     - 90 (58 in the command queue, 32 in the timing checker)
+   * - Worst slack of a path inside one unit
+     - +382.6 ps
+     - +298.1 ps
+   * - Worst slack of a path between two units
+     - +3.9 ps
+     - -72.2 ps
 
-The failing endpoints are listed per unit by ``make synth``. Most of them
-are in the reorder buffers of the ports.
+The unit layouts time each unit against the port budgets of the SDC, so a
+path from a register of one unit to a register of another is timed only
+here. ``make synth`` therefore sorts the worst four paths of every endpoint
+within 400 ps of the clock into paths inside one unit and paths between two
+units, and leaves out paths from or to a port of ``opd_top``. A path between
+units that is not among the four worst of its endpoint is not counted.
+Nearly every path within 400 ps of the clock crosses a unit boundary. The
+worst start at the state of a rank sequencer in ``opd_maint``, pass through
+the hold decode, the mode decision and the CAS pick of ``opd_scheduler``, and
+end in the lend logic of the read queue (``rar_lend_idx_q``) or in the
+timing checker. The preemption added to the CAS key and the select changed
+the read queue on exactly these paths.
+
+These paths need the slack that a unit loses from synthesis to routed
+timing, 276.5 ps in ``opd_dfi_cmd`` (section 8.3), and they have 3.9 ps. The
+margin needs the hold of ``opd_maint`` registered, or decided a cycle
+earlier on its own side, so that the scheduler starts its pick from a
+register. That changes when maintenance takes a rank and has not been done.
 
 8.3 Layout
 ----------

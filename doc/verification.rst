@@ -2638,8 +2638,11 @@ were timed on the other six cores, and only their CPU time is given.
 One whole ``.ci/run`` was timed on two cores (``taskset -c 0,1``) of the
 development machine, from a clean clone with an empty ``HOME``, while a
 full synthesis, unit layouts and netlist checks ran on the other six cores.
-It took 73.7 minutes of wall time. The parts are listed in the table below,
-as printed by ``make ci``.
+It took 73.7 minutes of wall time. The run was made on the design with a
+just-in-time urgent preemption and a narrower queue select, which were taken
+out afterwards (Microarchitecture, section 8.2), so the current design has
+three tests fewer. The parts are listed in the table below, as printed by
+``make ci``.
 
 .. list-table::
    :header-rows: 1

@@ -35,9 +35,7 @@ The items below are built and run in the top-level tests.
   write of its line merges from that write's buffer word with no DRAM read.
 - Bank-group-aware FR-FCFS scheduler with a two-stage pick, read and write
   batching on watermarks, open, closed or timer page policy per rank, and an
-  urgent class by port or AxQOS. An urgent read's PRE and ACT go out during
-  a write drain, which keeps running in other banks until the urgent ACT is
-  picked. Aged writes, ZQCS and scrub reads get
+  urgent class by port or AxQOS. Aged writes, ZQCS and scrub reads get
   bounded slots under a steady urgent stream. Urgent lines pass the normal
   lines of their port, take reserved reorder-buffer slots, lend their class
   to older reads of their ID and to the writes those reads wait for, and may
@@ -75,98 +73,62 @@ Every figure below comes from the target named beside it.
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
 | Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 85 cycles (6 seeds, data bus 19.0% to 19.8% busy, 42.4% to 43.9% with the writes alone) | `make test` (`urgent_bound`) |
-| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 122 and 132 cycles (seeds 1 and 2) | `make ci` (`alert_urgent`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 122 and 132 cycles (seeds 1 and 2), least margin 101 and 91 cycles against each read's bound | `make ci` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 93.8% with one stream per rank | `make test` (`seq_bw`) |
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.8% and 90.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.3% of branches over all 110 tests, every plan cover point hit | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | best run: 882,357 cells, 115,754 um2, worst slack -594.9 ps, 7,397 failing endpoints; last finished run -896.1 ps, before the registered read offer (see known issues) | `make synth` |
+| RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.3% of branches over 110 tests, every plan cover point hit, on the RTL before the module splits | `make ci` (coverage build of the test list) |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +3.9 ps, 0 failing endpoints, 1,168,211 cells, 149,031 um2, on the RTL before the module splits (see known issues) | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (276.5 ps in `opd_dfi_cmd`) | +3.9 ps, against +382.6 ps for the worst path inside one unit (see known issues) | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D03 are killed too | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
-| `make ci` wall time | about half an hour | 62 minutes for one whole `.ci/run` on this 8-core machine while a full synthesis and two layout runs shared it (17 minutes estimated for 8 idle cores, verification section 18) | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 4 of 17 units pass, `opd_axi_rd_split` fails setup after CTS, the rest have no result (see known issues) | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass. Smoke: passes in each of the three builds (`core`, `port`, `queue`) with all of their units in place, at most 5.3 GB per build. The whole `opd_top` netlist is not simulated (see known issues) | `make netlist` |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes, with the other six cores loaded (verification section 18.4) | `make ci` |
+| `.ci/run` wall time on 8 cores | about half an hour | not measured on an idle machine, about 39 minutes estimated from the CPU time of the parts | `make ci` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | on the current constraint file `opd_dfi_cmd` passes and `opd_wr_path` fails in global routing, the other 15 units have no result on it (see known issues) | `make pnr` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass on the current RTL. Smoke: passes in each of the three builds (`core`, `port`, `queue`) with all of their units in place, at most 5.3 GB per build. The whole `opd_top` netlist is not simulated | `make netlist` |
 
 ## Known issues
 
-Each line below is a failing test, a missed target or a feature not yet
-built, with its reason. The failing tests are listed in
-`dv/tests/cases/known_issues.list`, so they run and report without failing
-the suite.
+Each line below is a failing test, a missed target or a weakness, with its
+reason. Failing tests are listed in `dv/tests/cases/known_issues.list`, so
+they run and report without failing the suite. None is listed now.
 
-- Under the urgent load of `urgent_bound` the data bus is only 19.0% to
-  19.8% busy (21.5% to 22.6% before the per-ID read return), although the same three write ports alone keep it 42.4% to 43.9%
-  busy against a tFAW limit of 44.4%, and the design refuses about 93% of their
-  W beats while the urgent reads run. The figure is set by the controller
-  and does not rise with a heavier write load (2, 24 and 64 writes open per
-  port give 21.5% to 22.6%). `urgent_qos` keeps its earlier load of 32
-  writes open per port.
+- Under the `urgent_bound` load the data bus is 19.0% to 19.8% busy against
+  42.4% to 43.9% for the writes alone, because any queued urgent read stops a
+  write drain while it waits for its row. A just-in-time preemption raised it
+  to 23.0% to 23.5% but missed 400 MHz in `make synth` (-72.2 ps, 90
+  endpoints), so it was not kept (Microarchitecture, section 8.2).
+- The paths between units have +3.9 ps of slack before placement, less than
+  the 276.5 ps that `opd_dfi_cmd` lost from synthesis to routed timing,
+  because the hold of `opd_maint` feeds the scheduler's pick and the read
+  queue in one cycle (Microarchitecture, section 8.2).
+- The module splits of `opd_alert_replay`, `opd_rob`, `opd_axi_rd_split` and
+  `opd_regs` are proved equal to the modules they replace, but `make synth`
+  and `make ci` have not run on exactly this RTL, only lint and nine
+  top-level tests. Both ran on it with the preemption added (above), and
+  `make ci` failed there only on the line of one mutant row that the
+  preemption had moved.
+- `make pnr` fails: on the current constraint file only `opd_dfi_cmd` passes,
+  `opd_wr_path` stops in global routing on congestion and a late macro clock
+  wire, and 15 units have no result (Microarchitecture, section 8.3).
+- `opd_cmd_queue` has no layout size below 40,000 cells, so its own logic
+  outside the two queues is not laid out.
+- The whole `opd_top` netlist is never simulated, only each unit netlist in
+  place of its RTL, because the whole netlist does not fit in memory. The
+  command queue netlist is checked at 16 entries per queue.
+- The alert recovery reopens rows lowest bank first rather than in the order
+  of their first use in the replay, which can cost a replayed read up to
+  3 cycles.
+- The per-read failure check of `urgent_promote` has not been shown to fire
+  on a tightened bound.
+- `irq_counters` turns the urgent classes off across its alerts, so its
+  reads are not checked against the recovery term of the urgent bound.
+- `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
+  carries no assertions.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
   assumes a fair scheduler and a queue of normal and scrub reads only or of
-  urgent reads only. No bound is proven for an urgent read queued with aged
-  normal reads. The 64-entry queue is covered by simulation only.
-- `make ci` took 62 minutes in one whole `.ci/run` (tests, coverage, every
-  mutant and the equivalence proofs), on a machine that a full-design
-  synthesis and two layout runs shared. The aim of about half an hour is shown
-  only as an estimate for an idle machine (17 minutes, from the CPU time of
-  the parts in verification section 18), not as a measured run.
-- `make synth` misses 400 MHz. The best full-design figure is a worst
-  setup slack of -594.9 ps at the slow corner before placement, with 7,397
-  failing endpoints (882,357 cells, 115,754 um2), on the design before the
-  per-ID read return. The last finished run, on the design with the per-ID
-  read return, gave 1,145,180 cells, 147,212 um2, -896.1 ps and 21,151
-  failing endpoints. Its worst paths ran from the reorder buffer's R pick
-  through the read split and the port arbiter into the read queue
-  (13,719 endpoints in the command queue, 742 to 1,106 in each port's read
-  split and reorder buffer). Since that run the port builds its read offer
-  from registers with one-hot selects (Microarchitecture, section 3.6). In
-  ad hoc runs of the units, which are not a make target, the arbiter's
-  insertion now leaves at 1,412 ps instead of 2,430 ps, the read side of a
-  port has no failing endpoint, and the command queue meets timing at 64
-  entries behind an insertion that arrives up to 1,660 ps after the clock
-  (section 3.5). A `make synth` of the design with these changes ran
-  for 95 minutes on the shared machine and was stopped unfinished, so the
-  full-design figure of the change is not known. The scheduler's cancel
-  still gates the pick, and the timing-checker paths (-94.1 ps in the best
-  run) are not fixed.
-- `make pnr` fails. The full design has 1,145,180 cells in `make synth`, so
-  the units are laid out one at a time from the one configuration and SDC,
-  the larger ones at reduced sizes (Microarchitecture, section 8.3). The
-  port front end is laid out as its read split, write split and reorder
-  buffer, the reorder buffer with 8 burst records, the two queues with 8
-  entries each and the scheduler and the timing checker with one rank. The
-  command queue stays past 40,000 cells at the smallest sizes that
-  `opd_top` accepts (44,933 cells), so its logic outside the two queues is
-  not laid out, nor are the 70 cells of `opd_top` itself. Two layout runs
-  have been made. In the second, `opd_dfi_cmd`, `opd_scrub` and
-  `opd_init_seq` passed on RTL that has not changed since, before the
-  repair budget was added to the configuration, and `opd_maint` passed on
-  the current RTL and configuration (table in section 8.3). No other unit
-  has a result. `opd_axi_rd_split` failed setup at WC by 123.0 ps after
-  CTS on its `rd_line_o` outputs, on the RTL before the registered read
-  offer, which is on that path. `opd_wr_path` and `opd_rd_path` stopped in
-  CTS on hold repair at the former buffer share of 20% (-226.7 ps and
-  -350.7 ps at the fast corner), because the 150 ps minimum input delay is
-  below the fast-corner clock insertion delay plus uncertainty, so nearly
-  every input path needs hold buffers. The router of `opd_port_arb`
-  reached 20% of its first pass in 16 minutes at 6.7 GB, and the router of
-  `opd_bank_timing` was stopped by the kernel at 9.6 GB in its third pass,
-  while `make ci` ran beside it. `opd_regs`, `opd_alert_replay` and
-  `opd_rd_queue` met setup and hold in CTS, but their routing was stopped
-  with the run. `opd_axi_wr_split`, `opd_rob`, `opd_wr_queue` and
-  `opd_scheduler` were not run in the time available.
-- `make netlist` checks the netlists unit by unit, not as one netlist of
-  `opd_top` (Microarchitecture, section 8.4), because the whole netlist did
-  not fit in memory in Yosys or Icarus even at the reduced sizes. Every unit
-  netlist, from 762 cells (`opd_dfi_cmd`) to 114,770 cells (`opd_cmd_queue`),
-  leaves reset from X in Icarus with every control output known, and `smoke`
-  passes with the netlists in place of their RTL. The command queue is
-  checked at 16 entries per queue only, the logic of `opd_top` and
-  `opd_axi_port` outside the listed units stays RTL, and `smoke` carries one
-  read and one write. The figures come from runs split by unit on a shared
-  machine, some reusing an earlier synthesis, and no single run of the whole
-  target has been made.
+  urgent reads only. The 64-entry queue is covered by simulation only.
 
 ## Using it
 
