@@ -1536,19 +1536,18 @@ The results on the current design are listed in the table below.
    * - ``alert_urgent``
      - 1
      - Pass
-     - At most 122 cycles from AR over the 69 urgent reads with a recovery
-       term, least margin 114 cycles, and 62 over the 2,341 outside
+     - At most 122 cycles from AR over the 56 urgent reads with a recovery
+       term, least margin 101 cycles, and 62 over the 2,354 outside
        recoveries
    * - ``alert_urgent``
      - 2
      - Pass
-     - At most 132 cycles from AR over the 80 urgent reads with a recovery
-       term, least margin 104 cycles, and 62 over the 2,348 outside
+     - At most 132 cycles from AR over the 69 urgent reads with a recovery
+       term, least margin 91 cycles, and 62 over the 2,359 outside
        recoveries. The read of 132 cycles was not lost. It waited for the
        whole recovery because its bank had been reopened at the row of a
-       lost read. The figures of both seeds were measured while the model
-       took the recovery term at the reset window (108 cycles), and the
-       run with the programmed window of 8 (95 cycles) has not been made
+       lost read. The model takes the recovery term at the programmed
+       window of 8 (95 cycles)
    * - ``ref_replay_sre_2x``
      - 1
      - Pass
