@@ -86,7 +86,7 @@ Every figure below comes from the target named beside it.
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes, with the other six cores loaded (verification section 18.4) | `make ci` |
 | `.ci/run` wall time on 8 cores | about half an hour | not measured on an idle machine, about 39 minutes estimated from the CPU time of the parts | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | on the current constraint file `opd_dfi_cmd` passes and `opd_wr_path` fails in global routing, the other 15 units have no result on it (see known issues) | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass on the current RTL. Smoke: passes in each of the three builds (`core`, `port`, `queue`) with all of their units in place, at most 5.3 GB per build. The whole `opd_top` netlist is not simulated | `make netlist` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass on the current RTL. Smoke: passes in each of the three builds (`core`, `port`, `queue`) with all of their units in place, at most 5.3 GB per build, on the RTL before the module splits, and in the `core` build with the split `opd_alert_replay` and `opd_regs`. The whole `opd_top` netlist is not simulated | `make netlist` |
 
 ## Known issues
 
