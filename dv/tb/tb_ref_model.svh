@@ -408,8 +408,8 @@ class tb_ref_model;
     recovery = alert_recovery_cycles();
     extra    = 0;
     foreach (alert_samples[a])
-    if (alert_samples[a] <= txn.t_done && alert_samples[a] + recovery >= txn.t_entry)
-      extra += recovery;
+      if (alert_samples[a] <= txn.t_done && alert_samples[a] + recovery >= txn.t_entry)
+        extra += recovery;
     if (extra > 0 && count) hit("urgent bound extended by an alert recovery");
     return extra;
   endfunction
@@ -609,6 +609,7 @@ class tb_ref_model;
     longint counted;
     longint recovery;
     int     beats_r;
+    bit     urgent_line;
 
     if (txn.decerr) begin
       foreach (txn.rresp[beat]) begin
@@ -628,9 +629,9 @@ class tb_ref_model;
     // Bounds count from the entry into the port tables, not from the handshake
     counted = latency - (txn.t_entry - txn.t_addr);
     beats_r = interleave_off[txn.port] ? txn.beats_r_burst : txn.beats_r_line;
-    recovery = 0;
-    if (txn.urgent && txn.lines() == 1 && urgent_checked) recovery = alert_term(txn);
-    if (txn.urgent && txn.lines() == 1 && urgent_checked) begin
+    urgent_line = txn.urgent && txn.lines() == 1 && urgent_checked;
+    recovery = urgent_line ? alert_term(txn) : 0;
+    if (urgent_line) begin
       bound = urgent_bound + urgent_allowance(txn) + urgent_load_term(txn) + txn.beats_old +
           txn.beats_urgent + beats_r + recovery;
       if (txn.beats_old + txn.beats_urgent + beats_r != 0) hit("urgent bound extended");
@@ -644,7 +645,7 @@ class tb_ref_model;
     end
     bound += rfc_cycles * (longint'(tb_log::refreshes - txn.ref_mark) + txn.ref_running) +
         regulator_term(txn);
-    if (!(txn.urgent && txn.lines() == 1 && urgent_checked))
+    if (!urgent_line)
       bound = queued_bound(txn, bound, txn.t_entry);
     txn.bound = bound;
     if (counted > bound) begin
@@ -665,7 +666,7 @@ class tb_ref_model;
       urgent_reads++;
       if (latency > max_urgent_latency) max_urgent_latency = latency;
     end
-    if (txn.urgent && txn.lines() == 1 && urgent_checked) begin
+    if (urgent_line) begin
       if (bound > max_urgent_bound) max_urgent_bound = bound;
       if (bound - counted < min_urgent_margin) min_urgent_margin = bound - counted;
       if (recovery != 0) urgent_alert_reads++;
