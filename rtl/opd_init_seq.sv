@@ -569,6 +569,21 @@ module opd_init_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mnt_req_o.cmd != McNone |-> mnt_hold_o[mnt_req_o.rank]);
 
+  // The scheduler blocks a rank from the hold of the cycle before
+  logic [MaxRanks-1:0] a_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_hold_q <= '0;
+    end else begin
+      a_hold_q <= mnt_hold_o;
+    end
+  end
+
+  a_req_after_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mnt_req_o.cmd != McNone |-> a_hold_q[mnt_req_o.rank]);
+
   a_mrs_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mrs_done_o |=> !mrs_done_o);
 

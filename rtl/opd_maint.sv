@@ -185,6 +185,21 @@ module opd_maint
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  logic [MaxRanks-1:0] a_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_hold_q <= '0;
+    end else begin
+      a_hold_q <= mnt_hold_o;
+    end
+  end
+
+  // The scheduler blocks a rank from the hold of the cycle before
+  a_req_after_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mnt_req_o.cmd != McNone) |-> a_hold_q[mnt_req_o.rank]);
+
   a_gnt_with_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_gnt_i |-> (mnt_req_o.cmd != McNone));
 

@@ -54,6 +54,7 @@ module opd_maint_rank
 
   typedef enum logic [3:0] {
     RankAwake,
+    RankHold,
     RankPrea,
     RankClosed,
     RankRef,
@@ -260,22 +261,26 @@ module opd_maint_rank
         if (!enable_i) begin
           state_d = RankAwake;
         end else if (forced_i) begin
-          state_d = RankPrea;
+          state_d = RankHold;
           job_d   = JobRefresh;
         end else if ((quiet && (owed_i || zq_due_i)) || zq_slot) begin
-          state_d = RankPrea;
+          state_d = RankHold;
           job_d   = JobRefresh;
         end else if (sr_want) begin
-          state_d = RankPrea;
+          state_d = RankHold;
           job_d   = JobSelfRefresh;
         end else if (pd_want) begin
-          state_d = RankPrea;
+          state_d = RankHold;
           job_d   = JobPowerDown;
         end else if (pull_in) begin
-          state_d = RankPrea;
+          state_d = RankHold;
           job_d   = JobRefresh;
         end
       end
+
+      // The hold goes up a cycle ahead of PREA, because the scheduler takes the
+      // hold from a register and must see it before the first command
+      RankHold: state_d = (closed_next == RankAwake) ? RankAwake : RankPrea;
 
       // PREA is dropped when the reason for the hold is gone before its grant
       RankPrea: begin
@@ -394,14 +399,17 @@ module opd_maint_rank
 `ifndef SYNTHESIS
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {RankAwake, RankPrea, RankClosed, RankRef, RankZq, RankPde, RankDown,
-                    RankPdx, RankSre, RankSelf, RankSrx, RankExit, RankLost});
+    state_q inside {RankAwake, RankHold, RankPrea, RankClosed, RankRef, RankZq, RankPde,
+                    RankDown, RankPdx, RankSre, RankSelf, RankSrx, RankExit, RankLost});
 
   a_gnt_with_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_i |-> (cmd_o != McNone));
 
   a_offer_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_o != McNone) |-> hold_o);
+
+  a_offer_after_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_o != McNone) |-> $past(hold_o));
 
   a_sleep_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sleep_o |-> hold_o);
@@ -428,7 +436,7 @@ module opd_maint_rank
 
   a_forced_not_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    forced_i && (state_q inside {RankPrea, RankClosed, RankRef})
+    forced_i && (state_q inside {RankHold, RankPrea, RankClosed, RankRef})
     |=> (state_q inside {RankPrea, RankClosed, RankRef}));
 `endif
   // verilog_format: on

@@ -219,20 +219,30 @@ module opd_scheduler
   // Blocks
   // ===========================================================================
 
+  logic [MaxRanks-1:0] hold_any;
+  logic [MaxRanks-1:0] held_q;
   logic [MaxRanks-1:0] held;
   logic                stop;
 
-  // A rank is closed to queue ACT and CAS while a maintenance source holds
-  // it or has a command for it.
+  // A rank is closed to queue ACT and CAS from the cycle after a maintenance
+  // source raises its hold. Every source raises the hold a cycle ahead of its
+  // first command, so the registered hold also covers the rank of a request.
   always_comb begin
-    held = '0;
+    hold_any = '0;
     for (int s = 0; s < NumMntSrc; s++) begin
-      held |= mnt_hold_i[s];
-      if (mnt_req_i[s].cmd != McNone) begin
-        held[mnt_req_i[s].rank] = 1'b1;
-      end
+      hold_any |= mnt_hold_i[s];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= hold_any;
+    end
+  end
+
+  assign held = held_q;
 
   assign stop = init_busy_i || quiesce_req_i;
 
