@@ -701,9 +701,14 @@ arbiter grants no write in that cycle.
 ``opd_init_seq`` owns the whole bus while ``init_busy`` is high and places one
 command per cycle in ``init_cmd``, which the scheduler copies into the
 maintenance slot without checks. Each later maintenance source raises
-``mnt_hold`` for the ranks it needs, offers ``mnt_req`` and sees ``mnt_gnt`` in
-the cycle its command is picked. While a rank is held the scheduler issues no
-new ACT or CAS to it. ``quiesce_req`` stops every queue command, and
+``mnt_hold`` for the ranks it needs, offers ``mnt_req`` no earlier than the
+next cycle and sees ``mnt_gnt`` in the cycle its command is picked. The
+scheduler registers the hold, and it issues no new ACT or CAS to a rank from
+the cycle after the hold rises to the cycle after it falls. A request is
+therefore always covered by the registered hold of its rank, and the
+scheduler does not decode the rank of a request to block it. A source may
+drop its hold at any time, but it must never offer a command in the first
+cycle of a hold. ``quiesce_req`` stops every queue command, and
 ``quiesce_ack`` is raised once every issued CAS has finished its data
 transfer.
 
@@ -732,11 +737,11 @@ whose command waits on its timing delays the other rank by one cycle at most.
 ``opd_port_arb`` and writes corrected lines back through its scrub write port.
 
 Every maintenance sequence of a rank starts by raising ``mnt_hold`` for it
-and issuing PREA, which is legal with the banks already closed. The commands
-that follow (REF, ZQCS, PDE, SRE) are issued with every bank of the rank
-closed, so power-down is always precharge power-down. The hold is released
-after the last command of the sequence has been granted, and the timing
-checker covers tRFC, tZQCS, tXP and tXS from there.
+and, one cycle later, offering PREA, which is legal with the banks already
+closed. The commands that follow (REF, ZQCS, PDE, SRE) are issued with every
+bank of the rank closed, so power-down is always precharge power-down. The
+hold is released after the last command of the sequence has been granted,
+and the timing checker covers tRFC, tZQCS, tXP and tXS from there.
 
 5.1 Refresh
 -----------
@@ -890,9 +895,12 @@ low as well. A PHY that never acknowledges does not delay SRX beyond that.
 5.5 Rank sequencer
 ------------------
 
-Each rank has the states listed in the table below. PREA, REF, ZQCS, PDE and
-SRE are withdrawn without a grant when the reason for the sequence is gone,
-except for a forced refresh. PDX and SRX are offered until granted.
+Each rank has the states listed in the table below. A sequence leaves
+``RankAwake`` through ``RankHold``, which raises the hold for one cycle
+without a command, so the scheduler has registered the hold before PREA is
+offered. The hold, PREA, REF, ZQCS, PDE and SRE are withdrawn without a grant
+when the reason for the sequence is gone, except for a forced refresh. PDX and
+SRX are offered until granted.
 
 .. list-table::
    :header-rows: 1
@@ -904,6 +912,10 @@ except for a forced refresh. PDX and SRX are offered until granted.
    * - ``RankAwake``
      - none
      - no
+     - no
+   * - ``RankHold``
+     - none
+     - yes
      - no
    * - ``RankPrea``
      - PREA
