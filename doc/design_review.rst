@@ -547,3 +547,13 @@ the device rules. The table gives each with its fix.
        mode whatever the count. A device that does not owe them takes them as
        pulled-in refreshes, for which the pull-in limit leaves room
      - ``ref_replay_sre_2x``, ``ref_replay_sre_4x``
+   * - D8
+     - A refresh tick that lands while SRE waits in ``RankSre`` for its
+       timing (tRFC after the last REF) raises the debt a cycle later, and in
+       that cycle SRE was still offered and could be granted with one
+       refresh owed. ``alert_sre_2x`` hit the assertion against it once the
+       hold before PREA had moved the sequence by a cycle
+     - Medium
+     - SRE is not offered while the rank owes a refresh, and the sequence
+       turns back to REF in the next cycle
+     - ``alert_sre_2x``

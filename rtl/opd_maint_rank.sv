@@ -368,6 +368,9 @@ module opd_maint_rank
   // Outputs
   // ===========================================================================
 
+  // A tick that lands while SRE waits for its timing shows as debt a cycle
+  // later, with the state still in RankSre. SRE is withdrawn for that cycle,
+  // and the sequence turns back to REF in the next.
   always_comb begin
     unique case (state_q)
       RankPrea: cmd_o = McPrea;
@@ -376,7 +379,7 @@ module opd_maint_rank
       RankZq:   cmd_o = McZqcs;
       RankPde:  cmd_o = McPde;
       RankPdx:  cmd_o = McPdx;
-      RankSre:  cmd_o = McSre;
+      RankSre:  cmd_o = owed_i ? McNone : McSre;
       RankSrx:  cmd_o = lp_clear_i ? McSrx : McNone;
       default:  cmd_o = McNone;
     endcase
