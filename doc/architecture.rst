@@ -2183,10 +2183,12 @@ timing checker. The preemption added to the CAS key and the select changed
 the read queue on exactly these paths.
 
 These paths need the slack that a unit loses from synthesis to routed
-timing, 276.5 ps in ``opd_dfi_cmd`` (section 8.3), and they have 3.9 ps. The
-margin needs the hold of ``opd_maint`` registered, or decided a cycle
-earlier on its own side, so that the scheduler starts its pick from a
-register. That changes when maintenance takes a rank and has not been done.
+timing, 276.5 ps in ``opd_dfi_cmd`` (section 8.3), and they have 3.9 ps.
+Maintenance now raises its hold a cycle ahead of its first command, and the
+scheduler blocks ranks with the hold registered (sections 4.7 and 5.5), so
+these paths start at a register of the scheduler. The figures in the table
+above were measured before that change, and ``make synth`` has not been run
+on it.
 
 8.3 Layout
 ----------
