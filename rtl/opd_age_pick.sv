@@ -33,7 +33,9 @@ module opd_age_pick #(
     in_slot   = '{default: '0};
     key_equal = '{default: '0};
     for (int j = 0; j < Depth; j++) begin
-      in_slot[slot_i[j]][j]  = elig_i[j];
+      if (int'(slot_i[j]) < NumSlots) begin
+        in_slot[slot_i[j]][j] = elig_i[j];
+      end
       key_equal[key_i[j]][j] = 1'b1;
     end
 

@@ -6,7 +6,9 @@ module opd_cmd_queue
   import opd_pkg::*;
 #(
     parameter int unsigned RdqEntries = RdqDepth,
-    parameter int unsigned WrqEntries = WrqDepth
+    parameter int unsigned WrqEntries = WrqDepth,
+    // Ranks whose candidate groups are built, below MaxRanks only in layout
+    parameter int unsigned Ranks      = MaxRanks
 ) (
     input logic     clk_i,
     // The assertions use the reset as their disable condition
@@ -149,7 +151,8 @@ module opd_cmd_queue
   assign cam_fwd      = rprobe_valid && fwd_found;
 
   opd_rd_queue #(
-      .Depth(RdqEntries)
+      .Depth(RdqEntries),
+      .Ranks(Ranks)
   ) u_rd_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -195,7 +198,8 @@ module opd_cmd_queue
   );
 
   opd_wr_queue #(
-      .Depth(WrqEntries)
+      .Depth(WrqEntries),
+      .Ranks(Ranks)
   ) u_wr_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

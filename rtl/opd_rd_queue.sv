@@ -6,7 +6,9 @@ module opd_rd_queue
   import opd_pkg::*;
 #(
     // At most RdqDepth, smaller only in the formal proofs
-    parameter int unsigned Depth = RdqDepth
+    parameter int unsigned Depth = RdqDepth,
+    // Ranks whose candidate groups are built, below MaxRanks only in layout
+    parameter int unsigned Ranks = MaxRanks
 ) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
@@ -110,6 +112,8 @@ module opd_rd_queue
   logic         [  Depth-1:0] pend_line_q;
   logic         [    QIdxW:0] free_q;
 
+  localparam int unsigned BuiltGroups = Ranks * NumBg;
+
   logic         [  QIdxW-1:0] ins_idx;
   logic         [  Depth-1:0] pend_vec;
   logic                       picked;
@@ -140,9 +144,15 @@ module opd_rd_queue
     end
   end
 
-  assign rar_newest   = rar_match & newest_q;
-  assign pend_rar_o   = |rar_match;
-  assign rar_set      = pend_valid_q && !cam_fwd_i && (|(rar_newest & ~picked_vec));
+  // The newest match is one-hot, so the pick of this cycle is compared with
+  // its index rather than masked across the queue
+  logic [QIdxW-1:0] rar_newest_idx;
+
+  assign rar_newest     = rar_match & newest_q;
+  assign rar_newest_idx = onehot_index(rar_newest);
+  assign pend_rar_o     = |rar_match;
+  assign rar_set        = pend_valid_q && !cam_fwd_i && (|rar_newest) &&
+                          !(picked && (rar_newest_idx == ctl_i.rq_idx));
   assign pend_urgent  = pend_valid_q && !cam_fwd_i && (pend_cls_q == ClsUrgent);
 
   assign pend_valid_o = pend_valid_q;
@@ -152,18 +162,20 @@ module opd_rd_queue
   // Probe of the pending write
   // ===========================================================================
 
-  // A read written in the same cycle as the write counts as the younger one
+  // A read written in the same cycle as the write counts as the younger one.
+  // The match is one-hot, so a read picked in this cycle is dropped by its
+  // index at the end.
   logic [Depth-1:0] war_match;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       war_match[i] = wprobe_valid_i && valid_q[i] && !fwd_q[i] && newest_q[i] &&
-                     !pend_vec[i] && !picked_vec[i] && same_line(daddr_q[i], wprobe_daddr_i);
+                     !pend_vec[i] && same_line(daddr_q[i], wprobe_daddr_i);
     end
   end
 
-  assign war_valid_o = |war_match;
   assign war_idx_o   = onehot_index(war_match);
+  assign war_valid_o = (|war_match) && !(picked && (war_idx_o == ctl_i.rq_idx));
 
   // ===========================================================================
   // Late lend
@@ -193,8 +205,10 @@ module opd_rd_queue
   end
 
   // A promoted read passes the class to the older read of its line that it
-  // waits for, one entry per cycle. An older read picked in this cycle is
-  // skipped, so the registered index always names a live entry.
+  // waits for, one entry per cycle. The older read can be picked in the
+  // naming cycle, so the lend is dropped at its use when that entry is no
+  // longer valid. Keeping the pick out of the search keeps ctl_i off this
+  // path, and the slot cannot be written again before the lend is used.
   logic [Depth-1:0] rar_owed;
   logic [QIdxW-1:0] rar_sel;
   logic             rar_lend_q;
@@ -203,7 +217,7 @@ module opd_rd_queue
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       rar_owed[i] = valid_q[i] && lent_q[i] && (cls_q[i] != ClsUrgent) && rar_q[i] &&
-                    !rar_sent_q[i] && !(picked && (rar_idx_q[i] == ctl_i.rq_idx));
+                    !rar_sent_q[i];
     end
   end
 
@@ -276,7 +290,7 @@ module opd_rd_queue
         end
 
         // Older read of the line behind a promoted read
-        if (rar_lend_q && (rar_lend_idx_q == QIdxW'(i))) begin
+        if (rar_lend_q && (rar_lend_idx_q == QIdxW'(i)) && valid_q[i]) begin
           lent_q[i] <= 1'b1;
           if (urgent_first_i[age_cls_q[i]]) begin
             age_cls_q[i] <= AgeClsUrgent;
@@ -303,7 +317,7 @@ module opd_rd_queue
         fwd_idx_q[pend_idx_q]   <= cam_fwd_idx_i;
         fwd_ready_q[pend_idx_q] <= cam_fwd_ready_i;
         rar_q[pend_idx_q]       <= rar_set;
-        rar_idx_q[pend_idx_q]   <= onehot_index(rar_newest);
+        rar_idx_q[pend_idx_q]   <= rar_newest_idx;
         newest_q[pend_idx_q]    <= !cam_fwd_i;
       end
 
@@ -375,6 +389,10 @@ module opd_rd_queue
   logic      [       2:0] cas_key   [Depth];
   logic      [       2:0] miss_key  [Depth];
   logic      [       2:0] fwd_key   [Depth];
+  logic      [ Depth-1:0] built;
+  logic      [NumBanks-1:0] miss_ready;
+
+  assign miss_ready = ready_i.act | ready_i.pre;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -385,12 +403,11 @@ module opd_rd_queue
       miss_elig[i] = dram[i] && !rar_q[i] && !hit_q[i];
       fwd_elig[i] = valid_q[i] && fwd_q[i] && fwd_ready_q[i] && !pend_vec[i];
       group[i] = {daddr_q[i].rank, daddr_q[i].bg};
+      built[i] = int'(daddr_q[i].rank) < Ranks;
       no_group[i] = 1'b0;
       // Within a priority, entries whose bank is ready now come first
       cas_key[i] = {prio[i], ready_i.rd[bank_index(daddr_q[i])]};
-      miss_key[i] = {
-        prio[i], ready_i.act[bank_index(daddr_q[i])] || ready_i.pre[bank_index(daddr_q[i])]
-      };
+      miss_key[i] = {prio[i], miss_ready[bank_index(daddr_q[i])]};
       fwd_key[i] = {prio[i], 1'b0};
     end
   end
@@ -413,18 +430,18 @@ module opd_rd_queue
   // First pick stage
   // ===========================================================================
 
-  logic [Depth-1:0] cas_sel [NumGroups];
-  logic [Depth-1:0] miss_sel[NumGroups];
-  logic [Depth-1:0] fwd_sel [        1];
+  logic [Depth-1:0] cas_sel [BuiltGroups];
+  logic [Depth-1:0] miss_sel[BuiltGroups];
+  logic [Depth-1:0] fwd_sel [          1];
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (cas_elig),
+      .elig_i (cas_elig & built),
       .key_i  (cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -433,12 +450,12 @@ module opd_rd_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_miss (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (miss_elig),
+      .elig_i (miss_elig & built),
       .key_i  (miss_key),
       .slot_i (group),
       .older_i(group_age),
@@ -511,7 +528,9 @@ module opd_rd_queue
   logic           ins_group_match;
 
   always_comb begin
-    for (int r = 0; r < MaxRanks; r++) begin
+    cas_d  = '0;
+    miss_d = '0;
+    for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
         ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
 
@@ -674,6 +693,10 @@ module opd_rd_queue
   // Assertions
   // ===========================================================================
 
+  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
+    $fatal(1, "opd_rd_queue: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
+  end
+
 `ifndef SYNTHESIS
   a_ins_not_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -705,9 +728,37 @@ module opd_rd_queue
       valid_q[i] && rar_q[i] |-> valid_q[rar_idx_q[i]] && !fwd_q[rar_idx_q[i]]);
   end
 
+  // A lend names an entry that was a live DRAM-bound read in the naming
+  // cycle. It is dropped only when that read was picked there, and an entry
+  // that it does reach has been live since, never freed and written again.
+  logic [Depth-1:0] a_valid_q;
+  logic [Depth-1:0] a_picked_q;
+  logic [Depth-1:0] a_dram_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q  <= '0;
+      a_picked_q <= '0;
+      a_dram_q   <= '0;
+    end else begin
+      a_valid_q  <= valid_q;
+      a_picked_q <= picked_vec;
+      a_dram_q   <= valid_q & ~fwd_q;
+    end
+  end
+
+  a_rar_lend_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rar_lend_q |-> a_valid_q[rar_lend_idx_q] && a_dram_q[rar_lend_idx_q]);
+
+  a_rar_lend_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rar_lend_q && !valid_q[rar_lend_idx_q] |-> a_picked_q[rar_lend_idx_q]);
+
   a_rar_lend_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rar_lend_q |-> valid_q[rar_lend_idx_q] && !fwd_q[rar_lend_idx_q]);
+    rar_lend_q && valid_q[rar_lend_idx_q] |->
+      !a_picked_q[rar_lend_idx_q] && !fwd_q[rar_lend_idx_q]);
 
   // The registered line compare agrees with the entries of the CAM cycle
   logic [Depth-1:0] a_pend_line;

@@ -5,7 +5,9 @@
 module opd_wr_queue
   import opd_pkg::*;
 #(
-    parameter int unsigned Depth = WrqDepth
+    parameter int unsigned Depth = WrqDepth,
+    // Ranks whose candidate groups are built, below MaxRanks only in layout
+    parameter int unsigned Ranks = MaxRanks
 ) (
     input logic clk_i,
     // The assertions use the reset as their disable condition
@@ -114,6 +116,8 @@ module opd_wr_queue
   logic         [  QIdxW:0] free_q;
   logic         [  QIdxW:0] pending_q;
 
+  localparam int unsigned BuiltGroups = Ranks * NumBg;
+
   logic         [QIdxW-1:0] ins_idx;
   logic         [Depth-1:0] ins_vec;
   logic         [Depth-1:0] pend_vec;
@@ -153,8 +157,14 @@ module opd_wr_queue
     end
   end
 
-  assign waw_newest   = waw_match & newest_q;
-  assign waw_set      = pend_valid_q && (|(waw_newest & ~cas_done_q & ~cas_picked_vec));
+  // The newest match is one-hot, so the pick of this cycle is compared with
+  // its index rather than masked across the queue
+  logic [QIdxW-1:0] waw_newest_idx;
+
+  assign waw_newest     = waw_match & newest_q;
+  assign waw_newest_idx = onehot_index(waw_newest);
+  assign waw_set        = pend_valid_q && (|(waw_newest & ~cas_done_q)) &&
+                          !(cas_picked && (waw_newest_idx == ctl_i.wq_idx));
   assign pend_valid_o = pend_valid_q;
   assign pend_daddr_o = pend_daddr_q;
 
@@ -358,7 +368,7 @@ module opd_wr_queue
       // CAM result
       if (pend_valid_q) begin
         waw_q[pend_idx_q]     <= waw_set;
-        waw_idx_q[pend_idx_q] <= onehot_index(waw_newest);
+        waw_idx_q[pend_idx_q] <= waw_newest_idx;
         war_q[pend_idx_q]     <= war_valid_i;
         war_idx_q[pend_idx_q] <= war_idx_i;
         window_q[pend_idx_q]  <= pend_read_wait;
@@ -432,6 +442,10 @@ module opd_wr_queue
   logic      [       2:0] wr_cas_key   [Depth];
   logic      [       2:0] rmw_cas_key  [Depth];
   logic      [       3:0] miss_key     [Depth];
+  logic      [ Depth-1:0] built;
+  logic      [NumBanks-1:0] miss_ready;
+
+  assign miss_ready = ready_i.act | ready_i.pre;
 
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
@@ -447,6 +461,7 @@ module opd_wr_queue
                     rmw_wait[j] && link_full_q[j];
       miss_elig[j] = live[j] && !hit_q[j] && (partial_q[j] ? !rmw_done_q[j] : !war_q[j]);
       group[j] = {daddr_q[j].rank, daddr_q[j].bg};
+      built[j] = int'(daddr_q[j].rank) < Ranks;
       // Within a priority, entries whose bank is ready now come first
       wr_cas_key[j] = {prio[j], ready_i.wr[bank_index(daddr_q[j])]};
       rmw_cas_key[j] = {prio[j], ready_i.rd[bank_index(daddr_q[j])] || waw_q[j]};
@@ -454,7 +469,7 @@ module opd_wr_queue
       miss_key[j] = {
         prio[j],
         rmw_wait[j] ^ ctl_i.write_mode,
-        ready_i.act[bank_index(daddr_q[j])] || ready_i.pre[bank_index(daddr_q[j])]
+        miss_ready[bank_index(daddr_q[j])]
       };
     end
   end
@@ -481,18 +496,18 @@ module opd_wr_queue
   // First pick stage
   // ===========================================================================
 
-  logic [Depth-1:0] wr_cas_sel [NumGroups];
-  logic [Depth-1:0] rmw_cas_sel[NumGroups];
-  logic [Depth-1:0] miss_sel   [NumGroups];
+  logic [Depth-1:0] wr_cas_sel [BuiltGroups];
+  logic [Depth-1:0] rmw_cas_sel[BuiltGroups];
+  logic [Depth-1:0] miss_sel   [BuiltGroups];
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_wr_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (wr_cas_elig),
+      .elig_i (wr_cas_elig & built),
       .key_i  (wr_cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -501,12 +516,12 @@ module opd_wr_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW)
   ) u_pick_rmw_cas (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (rmw_cas_elig | wdb_elig),
+      .elig_i ((rmw_cas_elig | wdb_elig) & built),
       .key_i  (rmw_cas_key),
       .slot_i (group),
       .older_i(group_age),
@@ -515,13 +530,13 @@ module opd_wr_queue
 
   opd_age_pick #(
       .Depth   (Depth),
-      .NumSlots(NumGroups),
+      .NumSlots(BuiltGroups),
       .SlotW   (GroupW),
       .KeyW    (4)
   ) u_pick_miss (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .elig_i (miss_elig),
+      .elig_i (miss_elig & built),
       .key_i  (miss_key),
       .slot_i (group),
       .older_i(group_age),
@@ -568,7 +583,10 @@ module opd_wr_queue
   assign wq_picked = cas_picked || rmw_picked;
 
   always_comb begin
-    for (int r = 0; r < MaxRanks; r++) begin
+    wr_cas_d  = '0;
+    rmw_cas_d = '0;
+    miss_d    = '0;
+    for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
         wr_cas_d[r][g]  = select_cand(wr_cas_sel[r*NumBg+g], entry_cand);
         rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand);
@@ -722,6 +740,10 @@ module opd_wr_queue
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  if (Ranks < 1 || Ranks > MaxRanks) begin : g_bad_ranks
+    $fatal(1, "opd_wr_queue: Ranks %0d outside 1 to %0d", Ranks, MaxRanks);
+  end
 
 `ifndef SYNTHESIS
   a_ins_not_full :
