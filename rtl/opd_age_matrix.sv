@@ -5,7 +5,7 @@
 module opd_age_matrix #(
     parameter int unsigned Depth     = 64,
     parameter int unsigned SlotW     = 3,
-    // Without the full order, older_o reads as zero and holds no flops
+    // Without the full order, older_o reads as zero
     parameter bit          FullOrder = 1'b1,
     parameter int unsigned IdxW      = $clog2(Depth)
 ) (
@@ -16,7 +16,10 @@ module opd_age_matrix #(
     /* verilator lint_on SYNCASYNCNET */
     input  logic             ins_valid_i,
     input  logic [ IdxW-1:0] ins_idx_i,
+    // The slots are compared on the live entries instead
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [SlotW-1:0] ins_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Slot of every entry, fixed while the entry is live
     input  logic [SlotW-1:0] slot_i         [Depth],
     // older_o[i][j] is set when entry j was written before entry i
@@ -25,100 +28,86 @@ module opd_age_matrix #(
 );
 
   // ===========================================================================
-  // Order rows
+  // Order of every pair
   // ===========================================================================
 
-  // A new entry is younger than every other entry, and its column is cleared
-  // in every other row. The second matrix keeps only the entries that share
-  // the new entry's slot. Bits of free entries are meaningless and masked by
-  // every user.
-  logic [Depth-1:0] older_q[Depth];
-  logic [Depth-1:0] in_slot_q[Depth];
+  // One bit per pair of entries i < j, set when entry j was written before
+  // entry i. The pair j, i reads as its inverse, so a new entry sets the bits
+  // of its lower partners and clears those of its higher ones. The same-slot
+  // rows are the order masked by a slot compare of the two entries. Bits of
+  // free entries are meaningless and masked by every user.
+  localparam int unsigned Pairs = Depth * (Depth - 1) / 2;
+
+  function automatic int unsigned pair_index(int unsigned low, int unsigned high);
+    return low * Depth - low * (low + 1) / 2 + high - low - 1;
+  endfunction
+
+  logic [Pairs-1:0] later_q;
   logic [Depth-1:0] ins_vec;
-  logic [Depth-1:0] ins_peers;
+  logic [Depth-1:0] older[Depth];
+  logic [Depth-1:0] in_slot[Depth];
 
   assign ins_vec = ins_valid_i ? (Depth'(1) << ins_idx_i) : '0;
 
-  always_comb begin
-    for (int j = 0; j < Depth; j++) begin
-      ins_peers[j] = (slot_i[j] == ins_slot_i) && !ins_vec[j];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_slot_q <= '{default: '0};
+      later_q <= '0;
     end else begin
       for (int i = 0; i < Depth; i++) begin
-        if (ins_vec[i]) begin
-          in_slot_q[i] <= ins_peers;
-        end else begin
-          in_slot_q[i] <= in_slot_q[i] & ~ins_vec;
-        end
-      end
-    end
-  end
-
-  if (FullOrder) begin : g_full
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        older_q <= '{default: '0};
-      end else begin
-        for (int i = 0; i < Depth; i++) begin
+        for (int j = i + 1; j < Depth; j++) begin
           if (ins_vec[i]) begin
-            older_q[i] <= ~ins_vec;
-          end else begin
-            older_q[i] <= older_q[i] & ~ins_vec;
+            later_q[pair_index(i, j)] <= 1'b1;
+          end else if (ins_vec[j]) begin
+            later_q[pair_index(i, j)] <= 1'b0;
           end
         end
       end
     end
-  end else begin : g_slot_only
-    assign older_q = '{default: '0};
   end
 
-  assign older_o         = older_q;
-  assign older_in_slot_o = in_slot_q;
+  always_comb begin
+    older   = '{default: '0};
+    in_slot = '{default: '0};
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = i + 1; j < Depth; j++) begin
+        older[i][j]   = later_q[pair_index(i, j)];
+        older[j][i]   = !later_q[pair_index(i, j)];
+        in_slot[i][j] = older[i][j] && (slot_i[i] == slot_i[j]);
+        in_slot[j][i] = older[j][i] && (slot_i[i] == slot_i[j]);
+      end
+    end
+  end
+
+  assign older_o         = FullOrder ? older : '{default: '0};
+  assign older_in_slot_o = in_slot;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  // The proofs read these checks as well. Induction needs the same-slot rows
-  // tied to the slots of the entries and to the full order.
 `ifndef SYNTHESIS
-  `define OPD_AGE_MATRIX_CHECKS
-`elsif FORMAL
-  `define OPD_AGE_MATRIX_CHECKS
-`endif
-
-`ifdef OPD_AGE_MATRIX_CHECKS
   for (genvar k = 0; k < Depth; k++) begin : g_chk
     a_not_self :
-    assert property (@(posedge clk_i) !rst_ni || !older_q[k][k]);
-
-    a_slot_not_self :
-    assert property (@(posedge clk_i) !rst_ni || !in_slot_q[k][k]);
+    assert property (@(posedge clk_i) !rst_ni || (!older[k][k] && !in_slot[k][k]));
   end
 
-  logic slot_rows_ok;
+  // A new entry is younger than every other entry
+  logic            a_ins_q;
+  logic [IdxW-1:0] a_ins_idx_q;
 
-  always_comb begin
-    slot_rows_ok = 1'b1;
-    for (int i = 0; i < Depth; i++) begin
-      for (int j = 0; j < Depth; j++) begin
-        if (FullOrder) begin
-          slot_rows_ok &= in_slot_q[i][j] == (older_q[i][j] && slot_i[i] == slot_i[j]);
-        end else begin
-          slot_rows_ok &= !in_slot_q[i][j] || slot_i[i] == slot_i[j];
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_ins_q     <= 1'b0;
+      a_ins_idx_q <= '0;
+    end else begin
+      a_ins_q     <= ins_valid_i;
+      a_ins_idx_q <= ins_idx_i;
     end
   end
 
-  a_slot_rows :
-  assert property (@(posedge clk_i) !rst_ni || slot_rows_ok);
-  `undef OPD_AGE_MATRIX_CHECKS
+  a_ins_youngest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_ins_q |-> ((older[a_ins_idx_q] | (Depth'(1) << a_ins_idx_q)) == '1));
 `endif
 
 endmodule

@@ -481,6 +481,7 @@ module opd_rd_queue
   // ===========================================================================
 
   opd_qcand_t entry_cand[Depth];
+  opd_qcand_t group_cand[Depth];
   opd_qcand_t ins_cand;
 
   always_comb begin
@@ -495,6 +496,8 @@ module opd_rd_queue
       entry_cand[i].port  = port_q[i];
       entry_cand[i].slot  = slot_q[i];
       entry_cand[i].daddr = daddr_q[i];
+      group_cand[i]       = entry_cand[i];
+      {group_cand[i].daddr.rank, group_cand[i].daddr.bg} = '0;
     end
 
     ins_cand       = '0;
@@ -520,6 +523,17 @@ module opd_rd_queue
     return result;
   endfunction
 
+  // Entries of a group share its rank and bank group, so the group number
+  // stands in for those fields instead of a select across the queue
+  function automatic opd_qcand_t with_group(opd_qcand_t cand, logic [GroupW-1:0] number);
+    opd_qcand_t result;
+    result = cand;
+    if (cand.valid) begin
+      {result.daddr.rank, result.daddr.bg} = number;
+    end
+    return result;
+  endfunction
+
   // The entry picked in this cycle is dropped from its slot. An empty slot
   // takes the read being written so that an idle read is picked next cycle.
   opd_qcand_grp_t cas_d;
@@ -534,7 +548,7 @@ module opd_rd_queue
       for (int g = 0; g < NumBg; g++) begin
         ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
 
-        cas_d[r][g] = select_cand(cas_sel[r*NumBg+g], entry_cand);
+        cas_d[r][g] = with_group(select_cand(cas_sel[r*NumBg+g], group_cand), GroupW'(r * NumBg + g));
         if (picked && (cas_d[r][g].idx == ctl_i.rq_idx)) begin
           cas_d[r][g].valid = 1'b0;
         end
@@ -542,7 +556,7 @@ module opd_rd_queue
           cas_d[r][g] = ins_cand;
         end
 
-        miss_d[r][g] = select_cand(miss_sel[r*NumBg+g], entry_cand);
+        miss_d[r][g] = with_group(select_cand(miss_sel[r*NumBg+g], group_cand), GroupW'(r * NumBg + g));
         if (picked && (miss_d[r][g].idx == ctl_i.rq_idx)) begin
           miss_d[r][g].valid = 1'b0;
         end

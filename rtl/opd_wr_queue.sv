@@ -560,6 +560,7 @@ module opd_wr_queue
       entry_cand[j].widx  = waw_q[j] ? waw_idx_q[j] : QIdxW'(j);
       entry_cand[j].port  = port_q[j];
       entry_cand[j].daddr = daddr_q[j];
+      {entry_cand[j].daddr.rank, entry_cand[j].daddr.bg} = '0;
     end
   end
 
@@ -570,6 +571,17 @@ module opd_wr_queue
       if (sel[j]) begin
         result |= cand[j];
       end
+    end
+    return result;
+  endfunction
+
+  // Entries of a group share its rank and bank group, so the group number
+  // stands in for those fields instead of a select across the queue
+  function automatic opd_qcand_t with_group(opd_qcand_t cand, logic [GroupW-1:0] number);
+    opd_qcand_t result;
+    result = cand;
+    if (cand.valid) begin
+      {result.daddr.rank, result.daddr.bg} = number;
     end
     return result;
   endfunction
@@ -588,9 +600,9 @@ module opd_wr_queue
     miss_d    = '0;
     for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        wr_cas_d[r][g]  = select_cand(wr_cas_sel[r*NumBg+g], entry_cand);
-        rmw_cas_d[r][g] = select_cand(rmw_cas_sel[r*NumBg+g], entry_cand);
-        miss_d[r][g]    = select_cand(miss_sel[r*NumBg+g], entry_cand);
+        wr_cas_d[r][g]  = with_group(select_cand(wr_cas_sel[r*NumBg+g], entry_cand), GroupW'(r * NumBg + g));
+        rmw_cas_d[r][g] = with_group(select_cand(rmw_cas_sel[r*NumBg+g], entry_cand), GroupW'(r * NumBg + g));
+        miss_d[r][g]    = with_group(select_cand(miss_sel[r*NumBg+g], entry_cand), GroupW'(r * NumBg + g));
         if (wq_picked && (wr_cas_d[r][g].idx == ctl_i.wq_idx)) begin
           wr_cas_d[r][g].valid = 1'b0;
         end
