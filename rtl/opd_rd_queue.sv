@@ -390,7 +390,8 @@ module opd_rd_queue
   logic      [       2:0] miss_key  [Depth];
   logic      [       2:0] fwd_key   [Depth];
   logic      [ Depth-1:0] built;
-  logic      [NumBanks-1:0] miss_ready;
+
+  logic [NumBanks-1:0] miss_ready;
 
   assign miss_ready = ready_i.act | ready_i.pre;
 
@@ -536,19 +537,21 @@ module opd_rd_queue
 
   // The entry picked in this cycle is dropped from its slot. An empty slot
   // takes the read being written so that an idle read is picked next cycle.
-  opd_qcand_grp_t cas_d;
-  opd_qcand_grp_t miss_d;
-  opd_qcand_t     fwd_d;
-  logic           ins_group_match;
+  opd_qcand_grp_t    cas_d;
+  opd_qcand_grp_t    miss_d;
+  opd_qcand_t        fwd_d;
+  logic              ins_group_match;
+  logic [GroupW-1:0] group_number;
 
   always_comb begin
     cas_d  = '0;
     miss_d = '0;
     for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == GroupW'(r * NumBg + g));
+        group_number    = GroupW'(r * NumBg + g);
+        ins_group_match = ins_valid_i && ({ins_i.daddr.rank, ins_i.daddr.bg} == group_number);
 
-        cas_d[r][g] = with_group(select_cand(cas_sel[r*NumBg+g], group_cand), GroupW'(r * NumBg + g));
+        cas_d[r][g] = with_group(select_cand(cas_sel[r*NumBg+g], group_cand), group_number);
         if (picked && (cas_d[r][g].idx == ctl_i.rq_idx)) begin
           cas_d[r][g].valid = 1'b0;
         end
@@ -556,7 +559,7 @@ module opd_rd_queue
           cas_d[r][g] = ins_cand;
         end
 
-        miss_d[r][g] = with_group(select_cand(miss_sel[r*NumBg+g], group_cand), GroupW'(r * NumBg + g));
+        miss_d[r][g] = with_group(select_cand(miss_sel[r*NumBg+g], group_cand), group_number);
         if (picked && (miss_d[r][g].idx == ctl_i.rq_idx)) begin
           miss_d[r][g].valid = 1'b0;
         end

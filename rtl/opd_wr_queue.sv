@@ -443,7 +443,8 @@ module opd_wr_queue
   logic      [       2:0] rmw_cas_key  [Depth];
   logic      [       3:0] miss_key     [Depth];
   logic      [ Depth-1:0] built;
-  logic      [NumBanks-1:0] miss_ready;
+
+  logic [NumBanks-1:0] miss_ready;
 
   assign miss_ready = ready_i.act | ready_i.pre;
 
@@ -587,10 +588,11 @@ module opd_wr_queue
   endfunction
 
   // The entry picked in this cycle is dropped from its slot
-  opd_qcand_grp_t wr_cas_d;
-  opd_qcand_grp_t rmw_cas_d;
-  opd_qcand_grp_t miss_d;
-  logic           wq_picked;
+  opd_qcand_grp_t    wr_cas_d;
+  opd_qcand_grp_t    rmw_cas_d;
+  opd_qcand_grp_t    miss_d;
+  logic              wq_picked;
+  logic [GroupW-1:0] group_number;
 
   assign wq_picked = cas_picked || rmw_picked;
 
@@ -600,9 +602,10 @@ module opd_wr_queue
     miss_d    = '0;
     for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
-        wr_cas_d[r][g]  = with_group(select_cand(wr_cas_sel[r*NumBg+g], entry_cand), GroupW'(r * NumBg + g));
-        rmw_cas_d[r][g] = with_group(select_cand(rmw_cas_sel[r*NumBg+g], entry_cand), GroupW'(r * NumBg + g));
-        miss_d[r][g]    = with_group(select_cand(miss_sel[r*NumBg+g], entry_cand), GroupW'(r * NumBg + g));
+        group_number    = GroupW'(r * NumBg + g);
+        wr_cas_d[r][g]  = with_group(select_cand(wr_cas_sel[r*NumBg+g], entry_cand), group_number);
+        rmw_cas_d[r][g] = with_group(select_cand(rmw_cas_sel[r*NumBg+g], entry_cand), group_number);
+        miss_d[r][g]    = with_group(select_cand(miss_sel[r*NumBg+g], entry_cand), group_number);
         if (wq_picked && (wr_cas_d[r][g].idx == ctl_i.wq_idx)) begin
           wr_cas_d[r][g].valid = 1'b0;
         end
