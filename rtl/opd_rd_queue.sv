@@ -613,6 +613,21 @@ module opd_rd_queue
   logic      [NumBanks-1:0] hit_aged_d;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
+  // Any and two or more hits of a bank, from one balanced tree
+  function automatic logic [1:0] bank_hit_count(logic [RdqDepth-1:0] vec);
+    logic [RdqDepth-1:0] any;
+    logic [RdqDepth-1:0] two;
+    any = vec;
+    two = '0;
+    for (int width = RdqDepth / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        two[k] = two[2*k] || two[2*k+1] || (any[2*k] && any[2*k+1]);
+        any[k] = any[2*k] || any[2*k+1];
+      end
+    end
+    return {two[0], any[0]};
+  endfunction
+
   always_comb begin
     any_d  = ins_valid_i || (|elig_any);
     prio_d = max_prio(elig_any, aged_q, urgent);
@@ -623,7 +638,6 @@ module opd_rd_queue
     urgent_bank_d = '0;
     urgent_act_d  = '0;
     urgent_rd_d   = '0;
-    hit_one_d     = '0;
     hit_elig_d    = '0;
     hit_aged_d    = '0;
     bank_hits     = '{default: '0};
@@ -638,7 +652,6 @@ module opd_rd_queue
         end
       end
       if (hit_dram[i]) begin
-        hit_one_d[bank_index(daddr_q[i])]    = 1'b1;
         bank_hits[bank_index(daddr_q[i])][i] = 1'b1;
       end
       // Hits that can issue now guard their row against a PRE
@@ -650,7 +663,7 @@ module opd_rd_queue
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
-      hit_two_d[b] = two_or_more(bank_hits[b]);
+      {hit_two_d[b], hit_one_d[b]} = bank_hit_count(RdqDepth'(bank_hits[b]));
     end
 
     if (ins_urgent) begin

@@ -652,6 +652,21 @@ module opd_wr_queue
   logic      [NumBanks-1:0] hit_aged_d;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
+  // Any and two or more hits of a bank, from one balanced tree
+  function automatic logic [1:0] bank_hit_count(logic [WrqDepth-1:0] vec);
+    logic [WrqDepth-1:0] any;
+    logic [WrqDepth-1:0] two;
+    any = vec;
+    two = '0;
+    for (int width = WrqDepth / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        two[k] = two[2*k] || two[2*k+1] || (any[2*k] && any[2*k+1]);
+        any[k] = any[2*k] || any[2*k+1];
+      end
+    end
+    return {two[0], any[0]};
+  endfunction
+
   assign wr_elig  = wr_cas_elig | (miss_elig & ~rmw_wait);
   assign rmw_elig = rmw_cas_elig | (miss_elig & rmw_wait);
   assign queued   = valid_q & ~cas_done_q;
@@ -667,7 +682,6 @@ module opd_wr_queue
     urgent_rd_d   = '0;
     hit_wr_d      = '0;
     hit_rmw_d     = '0;
-    hit_one_d     = '0;
     hit_aged_d    = '0;
     bank_hits     = '{default: '0};
     for (int j = 0; j < Depth; j++) begin
@@ -684,7 +698,6 @@ module opd_wr_queue
         end
       end
       if (queued[j] && hit_q[j]) begin
-        hit_one_d[bank_index(daddr_q[j])]    = 1'b1;
         bank_hits[bank_index(daddr_q[j])][j] = 1'b1;
       end
       // Hits that can issue now guard their row against a PRE
@@ -699,7 +712,7 @@ module opd_wr_queue
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
-      hit_two_d[b] = two_or_more(bank_hits[b]);
+      {hit_two_d[b], hit_one_d[b]} = bank_hit_count(WrqDepth'(bank_hits[b]));
     end
   end
 
