@@ -142,7 +142,7 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
-   * - ``Ranks`` of ``opd_scheduler``
+   * - ``Ranks`` of ``opd_scheduler`` and ``opd_cmd_queue``
      - 2
      - 1
      - Ranks whose candidate groups and page timers are built (unit-level
@@ -162,7 +162,11 @@ from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
 out of the three picks and its 16 banks get no idle timer, so the page timer
 never closes them. The ports keep their full width and the rank field of the
 shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
-timing checker has a ``Ranks`` parameter of the same kind.
+timing checker has a ``Ranks`` parameter of the same kind, and so has
+``opd_cmd_queue``, which passes it to both queues. At ``Ranks`` 1 the queues
+build no first-stage pick and no candidate register for the second rank.
+Its candidates read as zero and its entries are never picked, except as
+forwards.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
@@ -620,12 +624,15 @@ class) and ``opd_sched_ctl_t`` (mode, blocks and policy state that qualify
 first-stage eligibility). Both types are defined in the queue and scheduler
 section of ``opd_pkg``.
 
-Each queue keeps its insertion order in ``opd_age_matrix``. Besides the full
-order, the matrix holds the order among entries of the same rank and bank
-group, which is written at insertion because the group of an entry does not
-change while it is live. ``opd_age_pick`` first finds the highest key present
-in each group and then takes the oldest entry of that key, so every pick is a
-single AND-OR across the queue.
+Each queue keeps its insertion order in ``opd_age_matrix``, as one register
+bit for each pair of entries. The order of the reverse pair is the inverse
+of that bit. The order among entries of the same rank and bank group is the
+stored order masked by a compare of the two groups, which is valid because
+the group of an entry does not change while it is live. The compare starts
+from registers and settles well before the candidates of a pick.
+``opd_age_pick`` first finds the highest key present in each group and then
+takes the oldest entry of that key, so every pick is a single AND-OR across
+the queue.
 
 The mode decision is one combinational step on the registered summary of
 the first stage (``rd_any``, ``wr_any`` and the highest class of each
@@ -1894,7 +1901,11 @@ cannot issue before that read, which may belong to another port or ID. It
 therefore lends the class to the older read named by its ``rar_idx``, at most
 one read per cycle, lowest entry first. The index is registered and the older
 read is marked in the next cycle. An older read that is picked in the naming
-cycle is skipped, because its dependency clears in that cycle. A chain of
+cycle is skipped, because its dependency clears in that cycle. The naming
+does not look at the pick, so that the scheduler's pick stays off this path.
+The lend is dropped instead when it is used, because the named entry is then
+free, and another owed read waits for the next naming cycle. A freed entry can be written again one cycle later at the earliest, so
+a lend never reaches a reallocated entry. A chain of
 reads of one line is promoted one link every two cycles. An urgent read needs
 no such step, because it marks every older read of its line at its probe.
 
