@@ -2288,8 +2288,8 @@ size, before placement.
      - 20
    * - ``opd_cmd_queue``
      - 521,139
-     - ``RdqEntries`` 9, ``WrqEntries`` 2
-     - 44,933
+     - ``RdqEntries`` 9, ``WrqEntries`` 2, ``Ranks`` 1
+     - not measured
      - 20
    * - ``opd_scheduler``
      - 64,999
@@ -2309,10 +2309,67 @@ and the write queue is 33,886 cells at 8 entries and 49,513 at 12. The queues
 are laid out alone at 8 entries. The read queue has no urgent reserve of its
 own, so it runs at 8 entries although ``opd_top`` takes at least 9
 (section 2.1). The command queue at the smallest sizes that ``opd_top``
-accepts is 44,933 cells, so its logic outside the two queues is not laid out.
+accepts was 44,933 cells with two ranks. It is now listed with ``Ranks`` 1
+(section 2.1), which leaves out the picks and candidate registers of the
+second rank, but that size has not been synthesized, so whether it falls
+below 40,000 cells is not known. The counts of the two queues at 8 entries
+are those of the RTL before the changes of the next paragraph.
 The scheduler, like the timing checker, is laid out with one rank
 (section 2.1). The 70 cells of ``opd_top`` outside its units are not laid
 out.
+
+The read queue was then reduced in area. The age matrix holds one bit per
+pair of entries (section 4.4), the candidates of a group take its rank and
+bank group from the group number, the miss keys read one OR of the ACT and
+PRE readiness, and the any-hit vector of each bank comes from the tree that
+counts two hits. The table below gives the read queue synthesized alone at
+full size by the synthesis step of ``syn/run_pnr.sh``, before and after. The
+picks are unchanged, so their small differences come from the mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``opd_rd_queue``
+     - Cells before
+     - Area before (um2)
+     - Cells after
+     - Area after (um2)
+   * - Own logic
+     - 134,295
+     - 15,440
+     - 131,364
+     - 15,137
+   * - ``opd_age_matrix``
+     - 35,569
+     - 5,427
+     - 20,511
+     - 2,790
+   * - CAS and miss picks (each)
+     - 26,419
+     - 2,758
+     - 26,878
+     - 2,797
+   * - Forward pick
+     - 13,957
+     - 1,489
+     - 13,435
+     - 1,433
+   * - Whole queue
+     - 236,659
+     - 27,871
+     - 219,065
+     - 24,954
+
+The netlists were timed with OpenSTA at the slow corner and the port budgets
+of the SDC. The worst path to the candidate registers (``cas_o``, ``miss_o``,
+``fwd_o``) starts at ``ready_i`` and has 88.1 ps of slack before and
+113.1 ps after. Before the change the worst path from ``ctl_i`` to a
+register ended in ``rar_lend_idx_q`` (1,061.2 ps of slack at the 500 ps
+input budget). After it no path from ``ctl_i`` reaches ``rar_lend_idx_q``,
+and the worst from ``ctl_i`` to a register ends in ``cas_o`` (1,362.0 ps).
+The write queue before the change is 286,015 cells and 32,328 um2 (own logic
+165,507 cells, its age matrix 26,191), and it has not been synthesized after
+it.
 
 The port arbiter has 4,338 pins. At 3.5% utilization its pins filled 88% of
 the pin positions on M4 and M5, and global placement was still iterating on
@@ -2488,8 +2545,8 @@ they reached. Apart from ``opd_wr_path`` they come from the earlier run.
        synthesis of the unit alone.
    * - ``opd_cmd_queue``
      - none
-     - Not run. At the sizes of the list it is 44,933 cells in a synthesis
-       of the unit alone, so ``syn/run_pnr.sh`` stops it.
+     - Not run. It was 44,933 cells at two ranks, and the size of the list
+       with ``Ranks`` 1 has not been synthesized.
 
 8.4 Netlist checks
 ------------------
