@@ -142,7 +142,7 @@ The parameters are listed in the table below.
      - 32
      - 5
      - Read burst records of each port (burst table and ROB)
-   * - ``Ranks`` of ``opd_scheduler``
+   * - ``Ranks`` of ``opd_scheduler`` and ``opd_cmd_queue``
      - 2
      - 1
      - Ranks whose candidate groups and page timers are built (unit-level
@@ -162,7 +162,11 @@ from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
 out of the three picks and its 16 banks get no idle timer, so the page timer
 never closes them. The ports keep their full width and the rank field of the
 shared structs stays. Elaboration stops with ``$fatal`` outside 1 to 2. The
-timing checker has a ``Ranks`` parameter of the same kind.
+timing checker has a ``Ranks`` parameter of the same kind, and so has
+``opd_cmd_queue``, which passes it to both queues. At ``Ranks`` 1 the queues
+build no first-stage pick and no candidate register for the second rank.
+Its candidates read as zero and its entries are never picked, except as
+forwards.
 
 At a reduced ``WrqEntries`` the high watermark ``SCHED.wr_hi_wm`` must be
 programmed below the queue size to keep write batching, because a full queue
@@ -620,12 +624,15 @@ class) and ``opd_sched_ctl_t`` (mode, blocks and policy state that qualify
 first-stage eligibility). Both types are defined in the queue and scheduler
 section of ``opd_pkg``.
 
-Each queue keeps its insertion order in ``opd_age_matrix``. Besides the full
-order, the matrix holds the order among entries of the same rank and bank
-group, which is written at insertion because the group of an entry does not
-change while it is live. ``opd_age_pick`` first finds the highest key present
-in each group and then takes the oldest entry of that key, so every pick is a
-single AND-OR across the queue.
+Each queue keeps its insertion order in ``opd_age_matrix``, as one register
+bit for each pair of entries. The order of the reverse pair is the inverse
+of that bit. The order among entries of the same rank and bank group is the
+stored order masked by a compare of the two groups, which is valid because
+the group of an entry does not change while it is live. The compare starts
+from registers and settles well before the candidates of a pick.
+``opd_age_pick`` first finds the highest key present in each group and then
+takes the oldest entry of that key, so every pick is a single AND-OR across
+the queue.
 
 The mode decision is one combinational step on the registered summary of
 the first stage (``rd_any``, ``wr_any`` and the highest class of each
@@ -1906,7 +1913,11 @@ cannot issue before that read, which may belong to another port or ID. It
 therefore lends the class to the older read named by its ``rar_idx``, at most
 one read per cycle, lowest entry first. The index is registered and the older
 read is marked in the next cycle. An older read that is picked in the naming
-cycle is skipped, because its dependency clears in that cycle. A chain of
+cycle is skipped, because its dependency clears in that cycle. The naming
+does not look at the pick, so that the scheduler's pick stays off this path.
+The lend is dropped instead when it is used, because the named entry is then
+free, and another owed read waits for the next naming cycle. A freed entry can be written again one cycle later at the earliest, so
+a lend never reaches a reallocated entry. A chain of
 reads of one line is promoted one link every two cycles. An urgent read needs
 no such step, because it marks every older read of its line at its probe.
 
@@ -2291,8 +2302,8 @@ size, before placement.
      - 20
    * - ``opd_cmd_queue``
      - 521,139
-     - ``RdqEntries`` 9, ``WrqEntries`` 2
-     - 44,933
+     - ``RdqEntries`` 9, ``WrqEntries`` 2, ``Ranks`` 1
+     - not measured
      - 20
    * - ``opd_scheduler``
      - 64,999
@@ -2312,10 +2323,67 @@ and the write queue is 33,886 cells at 8 entries and 49,513 at 12. The queues
 are laid out alone at 8 entries. The read queue has no urgent reserve of its
 own, so it runs at 8 entries although ``opd_top`` takes at least 9
 (section 2.1). The command queue at the smallest sizes that ``opd_top``
-accepts is 44,933 cells, so its logic outside the two queues is not laid out.
+accepts was 44,933 cells with two ranks. It is now listed with ``Ranks`` 1
+(section 2.1), which leaves out the picks and candidate registers of the
+second rank, but that size has not been synthesized, so whether it falls
+below 40,000 cells is not known. The counts of the two queues at 8 entries
+are those of the RTL before the changes of the next paragraph.
 The scheduler, like the timing checker, is laid out with one rank
 (section 2.1). The 70 cells of ``opd_top`` outside its units are not laid
 out.
+
+The read queue was then reduced in area. The age matrix holds one bit per
+pair of entries (section 4.4), the candidates of a group take its rank and
+bank group from the group number, the miss keys read one OR of the ACT and
+PRE readiness, and the any-hit vector of each bank comes from the tree that
+counts two hits. The table below gives the read queue synthesized alone at
+full size by the synthesis step of ``syn/run_pnr.sh``, before and after. The
+picks are unchanged, so their small differences come from the mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``opd_rd_queue``
+     - Cells before
+     - Area before (um2)
+     - Cells after
+     - Area after (um2)
+   * - Own logic
+     - 134,295
+     - 15,440
+     - 131,364
+     - 15,137
+   * - ``opd_age_matrix``
+     - 35,569
+     - 5,427
+     - 20,511
+     - 2,790
+   * - CAS and miss picks (each)
+     - 26,419
+     - 2,758
+     - 26,878
+     - 2,797
+   * - Forward pick
+     - 13,957
+     - 1,489
+     - 13,435
+     - 1,433
+   * - Whole queue
+     - 236,659
+     - 27,871
+     - 219,065
+     - 24,954
+
+The netlists were timed with OpenSTA at the slow corner and the port budgets
+of the SDC. The worst path to the candidate registers (``cas_o``, ``miss_o``,
+``fwd_o``) starts at ``ready_i`` and has 88.1 ps of slack before and
+113.1 ps after. Before the change the worst path from ``ctl_i`` to a
+register ended in ``rar_lend_idx_q`` (1,061.2 ps of slack at the 500 ps
+input budget). After it no path from ``ctl_i`` reaches ``rar_lend_idx_q``,
+and the worst from ``ctl_i`` to a register ends in ``cas_o`` (1,362.0 ps).
+The write queue before the change is 286,015 cells and 32,328 um2 (own logic
+165,507 cells, its age matrix 26,191), and it has not been synthesized after
+it.
 
 The port arbiter has 4,338 pins. At 3.5% utilization its pins filled 88% of
 the pin positions on M4 and M5, and global placement was still iterating on
@@ -2491,8 +2559,8 @@ they reached. Apart from ``opd_wr_path`` they come from the earlier run.
        synthesis of the unit alone.
    * - ``opd_cmd_queue``
      - none
-     - Not run. At the sizes of the list it is 44,933 cells in a synthesis
-       of the unit alone, so ``syn/run_pnr.sh`` stops it.
+     - Not run. It was 44,933 cells at two ranks, and the size of the list
+       with ``Ranks`` 1 has not been synthesized.
 
 8.4 Netlist checks
 ------------------
