@@ -41,25 +41,45 @@ module opd_alert_reopen
   // follows is not sent again, because its queue entry sees the recovery
   // PREA and activates the row itself. Leaving it out keeps the reopen ACTs
   // clear of tFAW.
-  logic [NumBanks-1:0]           seen_q;
-  logic [NumBanks-1:0]           open_q;
-  logic [NumBanks-1:0]           open_mc;
-  logic                          scan_cas_late;
-  logic [NumBanks-1:0]           need_q;
-  logic [NumBanks-1:0][RowW-1:0] need_row_q;
-  logic [NumBanks-1:0]           mc_closed;
-  logic [NumBanks-1:0]           seen_mc;
-  logic [NumBanks-1:0]           seen_act;
-  logic [   BankW-1:0]           scan_mc_bank;
-  logic [   BankW-1:0]           scan_act_bank;
-  logic [   BankW-1:0]           scan_cas_bank;
-  logic                          scan_act;
-  logic                          scan_cas;
-  logic [   BankW-1:0]           reopen_bank;
-  logic [NumBanks-1:0]           need_left;
-  logic                          scan_rank_seen;
-  logic                          scan_mc_left;
-  logic                          scan_keep;
+  //
+  // Banks join the reopen list at the CAS that first needs them, which is
+  // the order of their first use in the replay, because the replay skips a
+  // first-use ACT. The row is taken from that CAS, which can only address
+  // the row that its bank has open.
+  localparam int unsigned CountW = $clog2(NumBanks + 1);
+
+  typedef struct packed {
+    logic [BankW-1:0] bank;
+    logic [RowW-1:0]  row;
+  } reopen_entry_t;
+
+  logic          [NumBanks-1:0] seen_q;
+  logic          [NumBanks-1:0] open_q;
+  logic          [NumBanks-1:0] open_mc;
+  logic                         scan_cas_late;
+  logic          [NumBanks-1:0] listed_q;
+  logic          [NumBanks-1:0] mc_closed;
+  logic          [NumBanks-1:0] seen_mc;
+  logic          [NumBanks-1:0] seen_act;
+  logic          [   BankW-1:0] scan_mc_bank;
+  logic          [   BankW-1:0] scan_act_bank;
+  logic          [   BankW-1:0] scan_cas_bank;
+  logic                         scan_act;
+  logic                         scan_cas;
+  logic                         scan_rank_seen;
+  logic                         scan_mc_left;
+  logic                         scan_keep;
+
+  logic                         push;
+  reopen_entry_t                push_entry;
+  reopen_entry_t [NumBanks-1:0] list_q;
+  logic          [  CountW-1:0] tail_q;
+  logic          [  CountW-1:0] head_q;
+  logic          [  CountW-1:0] head_next;
+  logic          [  CountW-1:0] list_count;
+  reopen_entry_t                head_entry_q;
+  logic                         any_q;
+  logic                         more_q;
 
   // ===========================================================================
   // Scan of the lost records
@@ -119,49 +139,52 @@ module opd_alert_reopen
                 (scan_i.cas.valid && (scan_i.cas.kind != CasFwd));
   end
 
-  assign scan_act_o  = scan_act;
+  assign scan_act_o = scan_act;
   assign scan_keep_o = scan_keep;
 
   // ===========================================================================
-  // Reopen order
+  // Reopen list
   // ===========================================================================
 
-  always_comb begin
-    reopen_bank = '0;
-    for (int b = NumBanks - 1; b >= 0; b--) begin
-      if (need_q[b]) begin
-        reopen_bank = BankW'(b);
-      end
-    end
-  end
+  // A bank is listed once, at the first CAS that needs it reopened
+  assign push = scan_cas || (scan_cas_late && !listed_q[scan_cas_bank]);
 
-  // Kept apart from the pick, which the taking ACT depends on
-  always_comb begin
-    need_left = need_q;
-    if (take_i) begin
-      need_left[reopen_bank] = 1'b0;
-    end
-  end
+  assign push_entry.bank = scan_cas_bank;
+  assign push_entry.row = scan_i.cas.daddr.row;
 
-  assign any_o  = |need_q;
-  assign bank_o = reopen_bank;
-  assign row_o  = need_row_q[reopen_bank];
-  assign left_o = |need_left;
+  assign head_next = head_q + 1'b1;
+  assign list_count = tail_q - head_q;
+
+  // The head entry sits in its own register, so the ACT offer reads no list
+  // mux. The entry behind it is loaded when the head is taken.
+  assign any_o = any_q;
+  assign bank_o = head_entry_q.bank;
+  assign row_o = head_entry_q.row;
+  assign left_o = take_i ? more_q : any_q;
 
   // ===========================================================================
-  // Bank table
+  // Bank table and list
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q     <= '0;
-      open_q     <= '0;
-      need_q     <= '0;
-      need_row_q <= '0;
+      seen_q       <= '0;
+      open_q       <= '0;
+      listed_q     <= '0;
+      list_q       <= '0;
+      tail_q       <= '0;
+      head_q       <= '0;
+      head_entry_q <= '0;
+      any_q        <= 1'b0;
+      more_q       <= 1'b0;
     end else if (clear_i) begin
-      seen_q <= '0;
-      open_q <= '0;
-      need_q <= '0;
+      seen_q   <= '0;
+      open_q   <= '0;
+      listed_q <= '0;
+      tail_q   <= '0;
+      head_q   <= '0;
+      any_q    <= 1'b0;
+      more_q   <= 1'b0;
     end else begin
       seen_q <= seen_act;
       open_q <= open_mc;
@@ -169,18 +192,27 @@ module opd_alert_reopen
         seen_q[scan_cas_bank] <= 1'b1;
       end
       if (scan_act) begin
-        open_q[scan_act_bank]     <= 1'b1;
-        need_row_q[scan_act_bank] <= scan_i.act.daddr.row;
+        open_q[scan_act_bank] <= 1'b1;
       end
-      if (scan_cas) begin
-        need_q[scan_cas_bank]     <= 1'b1;
-        need_row_q[scan_cas_bank] <= scan_i.cas.daddr.row;
+
+      // Append at the tail
+      if (push) begin
+        listed_q[scan_cas_bank]   <= 1'b1;
+        list_q[tail_q[BankW-1:0]] <= push_entry;
+        tail_q                    <= tail_q + 1'b1;
+        more_q                    <= any_q;
+        any_q                     <= 1'b1;
+        if (!any_q) begin
+          head_entry_q <= push_entry;
+        end
       end
-      if (scan_cas_late) begin
-        need_q[scan_cas_bank] <= 1'b1;
-      end
+
+      // Advance the head
       if (take_i) begin
-        need_q[reopen_bank] <= 1'b0;
+        head_q       <= head_next;
+        head_entry_q <= list_q[head_next[BankW-1:0]];
+        any_q        <= more_q;
+        more_q       <= list_count > CountW'(2);
       end
     end
   end
@@ -190,11 +222,23 @@ module opd_alert_reopen
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_take_needed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> need_q[reopen_bank]);
+  a_take_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> any_q);
 
-  a_need_seen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (need_q & ~seen_q) == '0);
+  a_take_after_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> !scan_valid_i);
+
+  a_listed_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (listed_q & ~seen_q) == '0);
+
+  a_list_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (list_count <= CountW'(NumBanks)) && (any_q == (list_count != '0)) &&
+    (more_q == (list_count > CountW'(1))));
+
+  a_head_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    any_q |-> head_entry_q == list_q[head_q[BankW-1:0]]);
 `endif
 
 endmodule
