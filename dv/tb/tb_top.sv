@@ -263,6 +263,7 @@ module tb_top;
   end
 
   `include "tb_tests.svh"
+  `include "tb_alert_timing.svh"
 
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
