@@ -1253,7 +1253,8 @@ touched.
        rank, which clears the parity error status
      - All sent
    * - ``StReopen``
-     - ACT to each marked bank at its row, lowest bank first
+     - ACT to each marked bank at its row, in the order of first use by
+       the replay
      - All sent or dropped
    * - ``StReplay``
      - Replays the lost records in their original order
@@ -1323,6 +1324,16 @@ tRRD and tFAW, so the CAS of each record finds its row open and the replay
 does not wait tRCD record by record. A marked bank that is open or whose
 rank is asleep is dropped and left to the replay. The reads take one cycle
 per lost record and end well inside the quiet time.
+
+A bank is appended to the reopen list at the lost CAS that first needs it
+open, which is the order in which the replay first uses it, because the
+replay skips a first-use ACT. The list holds every bank at most once (32
+entries of bank and row), and its head sits in a register of its own, so
+the ACT offer reads no list multiplexer. The reopen ACTs go out strictly in
+list order. A head bank that waits for tRRD or tFAW is not passed by a
+later bank that is ready, so the bank of the first replayed CAS is always
+opened first. The row of an entry is taken from that CAS, which can
+only address the row its bank has open.
 
 A lost ACT that no lost CAS follows is not sent again. Its queue entries see
 the recovery PREA, lose their row hit and activate the row through the
@@ -1396,6 +1407,143 @@ of both alerts are kept. When the number of consecutive failed recoveries
 reaches ``ALERT.retry`` (a value of 0 acts as 1), the engine enters
 ``StFatal``. It raises ``fatal_o``, keeps ``replay_busy_o`` high and issues
 nothing until reset. A recovery that reaches ``StDone`` clears the count.
+
+6.3.5 Recovery time
+~~~~~~~~~~~~~~~~~~~
+
+Every test with an alert prints, for each completed recovery, the number of reopen
+ACTs and the cycles from the alert sample S to the first replayed CAS and to
+the cycle in which issue returns to the queues (``replay_busy_o`` low). A
+command is counted in the cycle it is on the DFI. The lines start with
+``MEASURE alert recovery`` and are printed by ``make test`` for every test of
+the list. The first recovery of a test meets the same traffic with either
+reopen order, so it compares the two directly. The table below gives it for
+every test of the list whose first recovery sends at least two reopen ACTs,
+with the rows opened lowest bank first, as in the previous design, and in
+the order of first use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and seed
+     - Reopen ACTs
+     - First CAS, lowest bank first
+     - First CAS, first use
+     - Issue resumes, lowest bank first
+     - Issue resumes, first use
+   * - ``alert_1600`` 1
+     - 4
+     - S + 66
+     - S + 65
+     - S + 73
+     - S + 72
+   * - ``alert_1600`` 102
+     - 5
+     - S + 67
+     - S + 67
+     - S + 76
+     - S + 75
+   * - ``alert_32banks`` 1
+     - 4
+     - S + 70
+     - S + 69
+     - S + 79
+     - S + 78
+   * - ``alert_basic`` 1
+     - 6
+     - S + 76
+     - S + 75
+     - S + 92
+     - S + 87
+   * - ``alert_basic`` 2
+     - 6
+     - S + 78
+     - S + 75
+     - S + 88
+     - S + 84
+   * - ``alert_basic`` 3
+     - 4
+     - S + 73
+     - S + 70
+     - S + 82
+     - S + 83
+   * - ``alert_mid_ids`` 1
+     - 4
+     - S + 71
+     - S + 70
+     - S + 81
+     - S + 82
+   * - ``alert_mid_ids`` 3
+     - 3
+     - S + 72
+     - S + 70
+     - S + 78
+     - S + 76
+   * - ``alert_mr5_rank`` 1
+     - 4
+     - S + 70
+     - S + 70
+     - S + 80
+     - S + 79
+   * - ``alert_ref_sre_2x`` 1
+     - 3
+     - S + 111
+     - S + 110
+     - S + 124
+     - S + 123
+   * - ``alert_ref_sre_4x`` 1
+     - 4
+     - S + 75
+     - S + 72
+     - S + 87
+     - S + 84
+   * - ``alert_twice`` 1
+     - 3
+     - S + 70
+     - S + 70
+     - S + 82
+     - S + 82
+   * - ``alert_window_max`` 1
+     - 8
+     - S + 79
+     - S + 77
+     - S + 104
+     - S + 98
+   * - ``alert_window_mid`` 1
+     - 4
+     - S + 72
+     - S + 70
+     - S + 91
+     - S + 89
+   * - ``alert_window_min`` 1
+     - 2
+     - S + 70
+     - S + 70
+     - S + 76
+     - S + 76
+   * - ``irq_counters`` 1
+     - 4
+     - S + 73
+     - S + 70
+     - S + 80
+     - S + 77
+
+The first replayed CAS comes up to 3 cycles earlier (1.4 cycles on average
+over these 16 runs) and never later. Issue resumes up to 6 cycles earlier
+and 1.8 cycles on average, but 1 cycle later in ``alert_basic`` 3 and
+``alert_mid_ids`` 1. Over all 176 completed recoveries of the alert tests
+and ``irq_counters``, whose later alerts meet different traffic in the two
+cases, the first replayed CAS moves from S + 73.6 to S + 73.1 on average and
+the end of recovery from S + 86.0 to S + 85.0.
+
+At DDR4-3200 no replayed CAS reaches the DFI before S + 70 in these tests,
+because the PREA, the MR5 write, the first reopen ACT and its CAS are spaced
+by the quiet time, tRP, tMOD and tRCD. The first-use order removes only the
+tRRD and tFAW steps that the first CAS used to wait for behind reopen ACTs
+of other banks. The recovery term D_A of the Interface Specification,
+section 6.4, keeps its value. An urgent read can still be the last bank that
+the lost range uses first, so its reopen ACT is the last one in either order,
+and every term of D_A still applies to it.
 
 6.4 Read return hold
 --------------------

@@ -57,11 +57,11 @@ The items below are built and run in the top-level tests.
 - CA-parity alert recovery: issue halts on the alert, the commands in the
   programmed window (2 to 18 cycles) are marked lost, the ranks are
   precharged, MR5 clears the parity error with the value each rank last
-  received, the rows that the lost commands need are reopened, the lost
-  commands are replayed in order, and the event is logged. A write to a line waits until every
-  older read of the line is past the alert window, and a rank counts as
-  self-refreshing only once its SRE is past it. Repeated failures raise a
-  fatal stop.
+  received, the rows that the lost commands need are reopened in the order
+  of their first use, the lost commands are replayed in order, and the
+  event is logged. A write to a line waits until every older read of the
+  line is past the alert window, and a rank counts as self-refreshing only
+  once its SRE is past it. Repeated failures raise a fatal stop.
 
 ## Measured results
 
@@ -117,9 +117,6 @@ they run and report without failing the suite. None is listed now.
 - The whole `opd_top` netlist is never simulated, only each unit netlist in
   place of its RTL, because the whole netlist does not fit in memory. The
   command queue netlist is checked at 16 entries per queue.
-- The alert recovery reopens rows lowest bank first rather than in the order
-  of their first use in the replay, which can cost a replayed read up to
-  3 cycles.
 - The per-read failure check of `urgent_promote` has not been shown to fire
   on a tightened bound.
 - `irq_counters` turns the urgent classes off across its alerts, so its
