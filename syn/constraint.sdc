@@ -4,7 +4,13 @@
 
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Hold keeps 20 ps of the 50 ps. Launch and capture share one edge, so the
+# cycle jitter in the setup figure cancels, and after CTS the skew is
+# propagated rather than estimated. The 20 ps covers the parasitics that
+# change after the last hold repair.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
 
 # -----------------------------------------------------------------------------
 # Port budgets
@@ -12,10 +18,18 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # The flops that drive and sample the ports sit on the same clock tree as
 # this block's own, so port delays count from the clock at one of the block's
-# registers. After CTS that reference carries the propagated insertion delay
-# of each corner, and only the skew within the tree is left to repair. Ideal
+# flops. After CTS that reference carries the propagated insertion delay of
+# each corner, and only the skew within the tree is left to repair. Ideal
 # before CTS, so synthesis times the ports as from the clock edge.
-set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+#
+# The reference is the first flop by instance name, so that every run of a
+# unit picks the same one. Macros are left out because their clock pins hang
+# on a tree of their own, with the delay buffers that balance it.
+set flops {}
+foreach cell [get_cells -quiet -filter "ref_name =~ DFF*" [all_registers -edge_triggered]] {
+  lappend flops [get_full_name $cell]
+}
+set reference [get_pins [lindex [lsort $flops] 0]/CLK]
 
 # The SoC side and the PHY take the rest of the cycle
 set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
