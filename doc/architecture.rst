@@ -2308,21 +2308,42 @@ the pin positions on M4 and M5, and global placement was still iterating on
 routing overflow after 30 minutes. It is placed on a 2.5% core with pins on
 M4 to M7 and without routability-driven global placement.
 
-The global router of ``opd_wr_path`` leaves one or two cells of its grid
-over capacity at the left die edge, where the data inputs meet the read
-data of the write buffer macros, and fails. That unit therefore runs global
-routing with ``-allow_congestion`` and leaves the overflow to the detailed
-router, whose violation count still decides the result. A lower layer
-adjustment was not an option, because the platform sets it at floorplan
-time and ``ROUTING_LAYER_ADJUSTMENT`` has no effect.
+The register-file macros of ``opd_wr_path``, ``opd_rd_path`` and ``opd_rob``
+are placed by ``syn/macro_rows.tcl`` rather than by the macro placer. Every
+pin of these macros sits on M4 along one short edge. In the earlier runs the
+macro placer packed the nine write buffer macros of ``opd_wr_path`` into one
+corner of the core, 2 um apart, and global routing overflowed in front of
+their pin edges, where the data inputs from the die edge meet the macros.
+The script sets the macros in rows across the core, each at the east end of
+its own slot with a channel of at least 15 um in front of its pins. These
+units also run CTS with one macro per leaf buffer
+(``-macro_clustering_size 1``) and place their pins on M4 to M7. With up to
+four macros on one leaf, the clock wire from the leaf buffer to a ``wclk``
+pin of ``opd_wr_path`` took 369 ps after global routing (94.5 ps with
+placement parasitics) and broke hold at BC by -233.5 ps. Global routing of
+``opd_wr_path`` still runs with ``-allow_congestion``, so that any overflow
+left is counted by the detailed router. A lower layer adjustment was not an
+option, because the platform sets it at floorplan time and
+``ROUTING_LAYER_ADJUSTMENT`` has no effect.
+
+The hold check keeps 20 ps of the 50 ps clock uncertainty. Launch and
+capture of a hold check share one clock edge, so the cycle jitter within the
+50 ps cancels, and after CTS the skew is propagated rather than estimated.
+With 50 ps the repair in CTS of ``opd_wr_path`` added 7,418 hold buffers
+between registers (section 8.1). The repair still aims 20 ps above zero.
+Against the earlier runs, the hold slack of every result below is therefore
+30 ps less strict. The port delays count from the first flop of the unit by
+instance name, never from a macro clock pin, so that every run of a unit
+picks the same reference.
 
 The results of ``make pnr`` with the current constraint file are given in
-the table below, as ``syn/check_pnr.py`` reports them. Instances include
-the tap, fill and buffer cells of the layout. Slack and TNS are in ps, and
-a unit passes with every net routed, no violation left by the router and no
-negative slack. The drop is the worst setup slack of the floorplan before
-placement less the routed worst setup slack at WC. It is the margin that a
-path between two units needs in ``make synth``.
+the table below, as ``syn/check_pnr.py`` reports them. The commit is the
+one the unit was run on. Instances include the tap, fill and buffer cells of
+the layout. Slack and TNS are in ps, and a unit passes with every net
+routed, no violation left by the router and no negative slack. The drop is
+the worst setup slack of the floorplan before placement less the routed
+worst setup slack at WC. It is the margin that a path between two units
+needs in ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -2341,18 +2362,36 @@ path between two units needs in ``make synth``.
      - Drop
      - Result
    * - ``opd_dfi_cmd``
-     - 014c403
-     - 5,522
-     - 13.5
-     - 1252.6
+     - 8a48e65
+     - 5,479
+     - 13.3
+     - 1251.3
      - 0.0
-     - 87.5
-     - 1642.8
+     - 68.0
+     - 1642.9
      - 0.0
-     - 18.4
+     - 22.0
      - 0
-     - 276.5
+     - 277.8
      - pass
+   * - ``opd_scrub``
+     - 8a48e65
+     - 7,461
+     - 12.2
+     - 1230.5
+     - 0.0
+     - 67.1
+     - 1640.5
+     - 0.0
+     - 18.6
+     - 0
+     - 263.4
+     - pass
+
+On the previous constraint file, with 50 ps of uncertainty for hold and the
+reference taken as the first register that ``all_registers`` returns,
+``opd_dfi_cmd`` passed on commit 014c403 with 5,522 instances, a BC hold
+slack of 18.4 ps and a drop of 276.5 ps.
 
 The results of the earlier run, with the port delays counted from
 ``clk_i``, are given in the table below. Every unit of that run was
@@ -2362,11 +2401,7 @@ sequencer of ``opd_maint``, ``opd_port_arb``, ``opd_axi_rd_split`` (the
 registered read offer), ``opd_rob`` and ``opd_scheduler`` have changed, so
 their results, and their counts in the unit table other than that of the
 scheduler, do not cover the current RTL. The exception is ``opd_maint``,
-which was laid out again on the current RTL (commit 62e2c60). ``opd_dfi_cmd``,
-``opd_scrub`` and ``opd_init_seq`` have not changed since their layout,
-which ran before the repair budget of ``syn/repair_budget.tcl`` was added
-to the configuration. Of the four, only ``opd_dfi_cmd`` has been laid out
-with the current constraint file.
+which was laid out again on the current RTL (commit 62e2c60).
 
 .. list-table::
    :header-rows: 1
@@ -2407,8 +2442,8 @@ with the current constraint file.
      - 16.8
      - pass
 
-The units without a result are listed in the table below with the last step
-they reached. Apart from ``opd_wr_path`` they come from the earlier run.
+The units without a result on the current constraint file are listed in the
+table below with the last step they reached.
 
 .. list-table::
    :header-rows: 1
@@ -2416,69 +2451,75 @@ they reached. Apart from ``opd_wr_path`` they come from the earlier run.
    * - Unit
      - Last step
      - Reason
+   * - ``opd_maint``
+     - none
+     - Not run on the current constraint file, because its RTL was being
+       changed. The earlier run on commit 62e2c60 passed (table above).
+   * - ``opd_init_seq``
+     - none
+     - Not run on the current constraint file, because its RTL was being
+       changed.
    * - ``opd_port_arb``
-     - detailed routing
-     - Placement and CTS met setup, and hold needed 81 buffers. The router
+     - none
+     - Not run yet on the current constraint file. In the earlier run
+       placement and CTS met setup, and hold needed 81 buffers. The router
        reached 20% of its first pass in 16 minutes at 6.7 GB, still
        growing, and was stopped to protect the shared machine.
    * - ``opd_alert_replay``
-     - global route
-     - CTS met setup and repaired hold with 4,119 buffers. Routing was
-       stopped with the run. The RTL has changed since (shorter alert
-       recovery).
+     - none
+     - Not run on the current constraint file, because the RTL of its
+       reopen part was being changed. In the earlier run, on older RTL, CTS
+       met setup and repaired hold with 4,119 buffers.
    * - ``opd_regs``
-     - detailed routing
-     - CTS met setup and repaired hold with 2,935 buffers. Routing was
+     - none
+     - Not run yet on the current constraint file. In the earlier run CTS
+       met setup and repaired hold with 2,935 buffers, and routing was
        stopped with the run in its first pass.
    * - ``opd_bank_timing``
-     - detailed routing
-     - CTS met setup and repaired hold with 2,948 buffers. The kernel
-       stopped the router at 9.6 GB in its third pass, while ``make ci`` ran
-       on the same machine.
-   * - ``opd_rd_queue``
-     - detailed routing
-     - CTS met setup and repaired hold with 1,578 buffers. Routing was
-       stopped with the run.
-   * - ``opd_rd_path``
-     - CTS
-     - In the earlier run, hold repair stopped at the buffer share of 20%
-       with -350.7 ps at the fast corner after 10,004 buffers. The worst
-       endpoints at the start were the write-data pins of the register-file
-       macros of ``u_hold_buf`` (-441.6 ps). It has not been laid out with
-       the current constraint file, because the shared machine left time
-       for one unit. At 10% utilization the die is 281 um wide.
-   * - ``opd_wr_path``
-     - global route
-     - With the current constraint file, on the RTL of commit 06dcc35 (24,823
-       cells), CTS met setup and repaired hold with 7,418 buffers, all for
-       paths between registers. After global routing, hold repair met
-       -233.5 ps at BC on the address and data pins of the write buffer
-       macro ``u_wdb/g_macro.g_row[0].g_col[3]``, against +21.9 ps on the
-       same pin with placement parasitics. The cause is the clock wire from
-       its leaf buffer to the macro's ``wclk`` pin, which after global
-       routing carries 119 fF and takes 369 ps with an 875 ps slew (94.5 ps
-       with placement parasitics), in a global route repeated by hand. The
-       repair stopped at -187.7 ps after 785 buffers, and the incremental
-       global route after it failed with GRT-0232 (congestion too high). The floorplan WNS was 1505.9 ps, and WC setup
-       after CTS had no violation.
-   * - ``opd_axi_rd_split``
-     - CTS
-     - Setup fails at WC on ``rd_line_o`` (-414.0 ps before CTS repair,
-       -123.0 ps on 16 endpoints after it). The path runs from the read pointer of the
-       normal FIFO (``u_normal_fifo.rptr_q``) through about 45 gates to the
-       port. Hold was repaired with 5,810 buffers, and the run was stopped at
-       the end of CTS.
-   * - ``opd_axi_wr_split``
-     - floorplan
-     - Not finished in the time of the run.
-   * - ``opd_rob``, ``opd_wr_queue``, ``opd_scheduler``
      - none
-     - Not run in the time available. Their cell counts come from a
-       synthesis of the unit alone.
+     - Not run yet on the current constraint file. In the earlier run CTS
+       met setup and repaired hold with 2,948 buffers, and the kernel
+       stopped the router at 9.6 GB in its third pass while ``make ci`` ran
+       on the same machine.
+   * - ``opd_wr_path``
+     - none
+     - Not run yet with the macro rows. On the previous constraint file, on
+       the RTL of commit 06dcc35 (24,823 cells), CTS met setup and repaired
+       hold with 7,418 buffers. After global routing, hold repair met
+       -233.5 ps at BC on the address and data pins of the write buffer
+       macro ``u_wdb/g_macro.g_row[0].g_col[3]`` and stopped at -187.7 ps
+       after 785 buffers, and the incremental global route after it failed
+       with GRT-0232 (congestion too high). The floorplan WNS was 1505.9
+       ps.
+   * - ``opd_rd_path``
+     - none
+     - Not run yet on the current constraint file. In the earlier run hold
+       repair stopped at the buffer share of 20% with -350.7 ps at BC after
+       10,004 buffers, worst on the write-data pins of the macros of
+       ``u_hold_buf`` (-441.6 ps).
+   * - ``opd_axi_rd_split``
+     - none
+     - Not run yet on the current RTL, in which the read offer is
+       registered. In the earlier run setup failed at WC on ``rd_line_o``
+       (-123.0 ps on 16 endpoints after CTS repair), on a path from the
+       read pointer of the normal FIFO (``u_normal_fifo.rptr_q``) through
+       about 45 gates to the port.
+   * - ``opd_axi_wr_split``
+     - none
+     - Not run yet on the current constraint file. The earlier run did not
+       finish its floorplan in the time of the run.
+   * - ``opd_rob``
+     - none
+     - Not run yet.
+   * - ``opd_rd_queue``, ``opd_wr_queue``, ``opd_scheduler``
+     - none
+     - Not run on the current constraint file, because their RTL was being
+       changed.
    * - ``opd_cmd_queue``
      - none
      - Not run. At the sizes of the list it is 44,933 cells in a synthesis
        of the unit alone, so ``syn/run_pnr.sh`` stops it.
+
 
 8.4 Netlist checks
 ------------------
