@@ -199,8 +199,16 @@ run_one() {
     exec timeout "$((limit * 10))" "$build/obj/tb_top" +TEST="$name" +SEED="$seed" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 "${cov_file[@]}" "$@"
   ) > "$log" 2>&1
-  echo $? > "$log.rc"
+  local rc=$?
+  echo "$rc" > "$log.rc"
   echo $((SECONDS - start)) > "$log.sec"
+
+  # The one pass rule, which the mutant flow also reads
+  if [ "$rc" = 0 ] && grep -q "^TEST $name PASS$" "$log"; then
+    echo PASS > "$log.verdict"
+  else
+    echo FAIL > "$log.verdict"
+  fi
 }
 
 # The longest tests start first, by the run times in the seconds table. The
@@ -247,7 +255,7 @@ for line in "${tests[@]}"; do
   seed="${fields[1]}"
   log="$build/logs/${name}_${seed}.log"
   rc="$(cat "$log.rc" 2>/dev/null || echo 1)"
-  if [ "$rc" = "0" ] && grep -q "^TEST $name PASS$" "$log"; then
+  if [ "$(cat "$log.verdict" 2>/dev/null)" = PASS ]; then
     echo "PASS $name $seed"
     passed=$((passed + 1))
   else

@@ -83,8 +83,7 @@ xargs -P "$jobs" -I{} mutants/run_one.sh "$root" "$out" {} < "$out/order.txt" \
 # whose logs then serve as the reference instead of a second run
 if [ -n "${MUTANT_REFERENCE:-}" ]; then
   while read -r name seed _; do
-    log=$MUTANT_REFERENCE/logs/${name}_${seed}.log
-    if [ "$(cat "$log.rc" 2> /dev/null)" = 0 ] && grep -q "^TEST $name PASS$" "$log"; then
+    if [ "$(cat "$MUTANT_REFERENCE/logs/${name}_${seed}.log.verdict" 2> /dev/null)" = PASS ]; then
       echo "PASS $name $seed"
     else
       echo "FAIL $name $seed: no passing run in $MUTANT_REFERENCE"
