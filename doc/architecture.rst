@@ -2496,7 +2496,8 @@ Each line is synthesized alone by the ``synth`` step of the OpenROAD flow
 with ``syn/config.mk`` and ``syn/constraint.sdc``, with ``DESIGN_NAME`` set
 to the module and the parameters given as ``VERILOG_TOP_PARAMS``. Yosys then
 replaces every cell by the function of its typical-corner Liberty cell and
-flattens the unit into one module, named after the line. A cell without a
+flattens the unit into one module, named after the line
+(``dv/netlist/flatten.tcl``). A cell without a
 function is left as an instance and fails the unit. The register-file macros
 keep the simulation models of ``syn/models``.
 
@@ -2504,7 +2505,8 @@ Two checks are run on every unit:
 
 - Reset from X. The flattened netlist is simulated alone in Icarus from X.
   Every input other than the clock and reset is held at zero (one for
-  active-low inputs, by the ``_n`` suffix). Reset is held for 16 cycles and
+  active-low inputs, by the ``_n`` suffix). The bench ports are written from
+  the netlist header by ``dv/netlist/bench.awk``. Reset is held for 16 cycles and
   released, and every control output must be known in each of the next 64
   cycles. Every output is a control output except the payloads named on the
   line of the unit, which may stay unknown until their first transfer.
@@ -2514,7 +2516,7 @@ Two checks are run on every unit:
 - Smoke. The units of one build replace their RTL together. Each keeps the
   ports and parameters of its RTL in a wrapper, which instantiates the
   netlist synthesized with the same parameter values and stops elaboration
-  on any other value. The top-level testbench is built by
+  on any other value (``dv/netlist/wrapper.awk``). The top-level testbench is built by
   ``dv/run_tests.sh`` at the sizes of the build and runs ``smoke`` with
   seed 1.
 

@@ -599,7 +599,9 @@ generated files above 8 MB, which hold the test sequences and stay at
 build adds line coverage and each test writes its data file to ``cov/`` in
 the build folder. When ``ccache`` is installed the C++ is compiled through
 it, with the cache in ``build/ccache`` unless ``CCACHE_DIR`` is set. The
-wall time of each test is written beside its log (``.sec``). The limit was
+wall time of each test is written beside its log (``.sec``), and so is its
+verdict (``.verdict``). A test passes when it exits with zero and its log
+holds its PASS line, and the verdict file holds PASS or FAIL by that rule. The limit was
 raised from 1200 s after ``seq_bw`` reached it on an unloaded run of the
 list, because the two 20-interval runs need more than 1200 s of CPU each at
 ``-O0``.
@@ -2524,8 +2526,8 @@ line that each prints for its wall time.
      - ``ci: <target> took N s``
 
 The mutants follow the test list, so the verdicts of the tests that the
-mutant table names are read from the logs of the list instead of being run
-a second time. A named test that is missing from the list, or did not pass
+mutant table names are read from the verdict files of the list (section 7)
+instead of being run a second time. A named test that is missing from the list, or did not pass
 there, fails the mutant run. Without ``MUTANT_REFERENCE`` the mutant run makes
 its own reference run as before.
 
