@@ -2538,10 +2538,17 @@ checked as its read split, write split and reorder buffer. The command queue is 
 because at 64 entries it is past 500,000 cells. The other units are checked
 at full size.
 
-The results are given in the table below. Synthesis time is the wall time
-of the flow step and its memory the peak resident size of the step. The
-cell flattening and the X check stayed below 2.3 GB in every step, and below
-1.1 GB outside the flattening of ``opd_cmd_queue``.
+The latest run was made at commit 9951c0e on the ten units whose RTL was
+not being changed at the time, with the ``port`` build. Every X check of
+those units passed, and so did ``smoke`` in the ``port`` build. The core
+units ran without smoke (``NETLIST_SMOKE=0``, so that target reported FAIL
+as it must), and their smoke column gives the earlier run. The rows of
+``opd_maint``, ``opd_init_seq``, ``opd_alert_replay``, ``opd_scheduler``
+and ``opd_cmd_queue`` are from the earlier run on older RTL. Synthesis time
+is the wall time of the flow step and its memory the peak resident size of
+the step. In the latest run the cell flattening and the X check stayed below
+1.0 GB in every step, the largest being the flattening of
+``opd_bank_timing``. The results are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -2556,7 +2563,7 @@ cell flattening and the X check stayed below 2.3 GB in every step, and below
    * - ``opd_dfi_cmd``
      - none
      - 762
-     - 2 min, 0.28 GB
+     - 0.5 min, 0.28 GB
      - pass
      - core
      - pass
@@ -2570,7 +2577,7 @@ cell flattening and the X check stayed below 2.3 GB in every step, and below
    * - ``opd_scrub``
      - none
      - 1,198
-     - 2 min, 0.28 GB
+     - 0.5 min, 0.28 GB
      - pass
      - core
      - pass
@@ -2590,15 +2597,15 @@ cell flattening and the X check stayed below 2.3 GB in every step, and below
      - pass
    * - ``opd_regs``
      - none
-     - 10,353
-     - 3 min, 0.30 GB
+     - 10,440
+     - 1.1 min, 0.32 GB
      - pass
      - core
      - pass
    * - ``opd_bank_timing``
      - none
      - 54,806
-     - 14 min, 0.41 GB
+     - 3.6 min, 0.45 GB
      - pass
      - core
      - pass
@@ -2612,42 +2619,42 @@ cell flattening and the X check stayed below 2.3 GB in every step, and below
    * - ``opd_port_arb``
      - ``RdqEntries`` 64, ``WrqEntries`` 64
      - 4,210
-     - 3 min, 0.30 GB
+     - 0.5 min, 0.30 GB
      - pass
      - core
      - pass
    * - ``opd_wr_path``
      - ``WdbDepth`` 64
      - 24,823
-     - 4 min, 0.34 GB
+     - 0.9 min, 0.36 GB
      - pass
      - core
      - pass
    * - ``opd_rd_path``
      - none
      - 34,924
-     - 5 min, 0.36 GB
+     - 1.2 min, 0.41 GB
      - pass
      - core
      - pass
    * - ``opd_axi_wr_split``
      - none
      - 23,709
-     - 4 min, 0.33 GB
+     - 0.7 min, 0.34 GB
      - pass
      - core
      - pass
    * - ``opd_axi_rd_split``
      - ``PortIdx`` 0 to 3, ``Bursts`` 32
-     - 29,470 to 29,651
-     - 7 to 21 min, 0.34 GB
+     - 28,526 to 28,619
+     - 1.7 to 2.0 min, 0.38 GB
      - pass
      - port
      - pass
    * - ``opd_rob``
      - ``PortIdx`` 0 to 3, ``RobEntries`` 32, ``Bursts`` 32
-     - 52,506 to 53,247
-     - 12 to 14 min, 0.76 GB
+     - 54,045 to 54,162
+     - 1.9 to 2.2 min, 0.66 GB
      - pass
      - port
      - pass
@@ -2659,9 +2666,10 @@ cell flattening and the X check stayed below 2.3 GB in every step, and below
      - queue
      - pass
 
-Every build passed ``smoke`` with all of its units in place together. The
+Each build passed ``smoke`` with all of its units in place together. The
 builds are listed in the table below. Build time is the wall time of the
 Verilator build on the shared machine, and memory its peak resident size.
+The ``port`` row is from the latest run and the others from the earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -2681,8 +2689,8 @@ Verilator build on the shared machine, and memory its peak resident size.
    * - ``port``
      - full
      - 8 netlists of 2 units
-     - 15 min
-     - 5.2 GB
+     - 39 min
+     - 5.4 GB
      - pass
    * - ``queue``
      - small
@@ -2691,14 +2699,14 @@ Verilator build on the shared machine, and memory its peak resident size.
      - 5.3 GB
      - pass
 
-The figures come from runs of ``make netlist`` split by ``NETLIST_UNITS``,
-on a build machine shared with other synthesis, layout and simulation jobs,
-so the wall times are several times those of an idle machine. The X checks
-and smoke builds of the ``core`` and ``port`` units reused the synthesis of
-an earlier run on the same RTL (``NETLIST_REUSE``). No single run of the
-whole target has been made. An earlier ``smoke`` run with ``opd_dfi_cmd``,
-``opd_maint``, ``opd_scrub`` and ``opd_init_seq`` alone in place passed, on
-netlists written before the pin wires were purged.
+The latest figures come from two runs of ``make netlist`` side by side,
+split by ``NETLIST_UNITS`` into the two ``port`` units and the eight core
+units, on a build machine shared with other synthesis, layout and simulation
+jobs. The ``port`` run took 55 minutes with a peak of 5.4 GB in its Verilator
+build, and the run of the core units took 14 minutes with a peak of 1.0 GB. The earlier figures come from runs split the same way,
+in which the X checks and smoke builds of the ``core`` and ``port`` units
+reused the synthesis of an earlier run on the same RTL (``NETLIST_REUSE``).
+No single run of the whole target has been made.
 
 The checks have the limitations below.
 
