@@ -2561,6 +2561,36 @@ nor any held request of its port is urgent, because it then changes nothing.
 ``seq_bw`` seed 1 keeps its result at 20 refresh intervals (96.9%, 14 REF),
 and the whole list passed on the new build (section 18.3).
 
+The urgent load term was profiled in the same way on the coverage build, with
+``perf`` call graphs on ``urgent_promote`` seed 1 (5,617 samples) and flat
+profiles of ``urgent_bound`` seed 1 and ``seq_bw`` seed 1. The results are
+given in the table below. The search of reads lent the class by a line
+(``lend_time``) stays below 1%, so it was left as it is. The cost lies in
+the walk over every request kept for the four ports at each urgent
+completion (``urgent_lines_ahead``) and in the lending scan of each new read
+(``note_lend``), together with the reference counting of the requests that
+they copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ``lend_time``
+     - ``urgent_lines_ahead``
+     - ``note_lend``
+   * - ``urgent_promote`` seed 1, with callees
+     - 0.6%
+     - 33.9%
+     - 8.0%
+   * - ``urgent_bound`` seed 1, own time
+     - 0.1%
+     - 27.7%
+     - 10.5%
+   * - ``seq_bw`` seed 1, own time
+     - not sampled
+     - not sampled
+     - not sampled
+
 18.3 Measured parts
 -------------------
 
