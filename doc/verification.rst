@@ -2439,9 +2439,13 @@ survived as the two waived rows. The table below gives each row's result.
 M01 took the longest build because it was the first to need the root file of
 the model rebuilt, before the object cache held it.
 
-The directed rows were run one at a time with ``mutants/run_one.sh``, each
-from a full coverage build of the design with the replayed-REF change, and
-have not yet run within a whole ``make mutants``. Their results and the
+The directed rows D01 to D03 were run one at a time with
+``mutants/run_one.sh``, each from a full coverage build of the design with
+the replayed-REF change. D05 was run by ``mutants/run.sh`` on a copy whose
+table held D05 and M29 alone, with ``MUTANT_BASE`` and ``MUTANT_REFERENCE``
+naming a coverage build of the design with the register checks. Both rows
+were killed and both reference tests passed. No directed row has yet run
+within a whole ``make mutants``. Their results and the
 checks that stopped the tests are listed below.
 
 .. list-table::
@@ -2466,6 +2470,11 @@ checks that stopped the tests are listed below.
      - build 1640 s, test 41 s
      - An SRE with one extra REF owed from the last SRX, the device model's
        SRE-while-owed check
+   * - D05
+     - Killed
+     - build 49 s, test 0 s
+     - The reserved-bit check of the register words (``a_reserved_zero`` in
+       ``opd_regs_cfg``), right after reset
 
 17.3 Equivalence proofs
 -----------------------
@@ -2561,7 +2570,8 @@ nor any held request of its port is urgent, because it then changes nothing.
 ``seq_bw`` seed 1 keeps its result at 20 refresh intervals (96.9%, 14 REF),
 and the whole list passed on the new build (section 18.3).
 
-The urgent load term was profiled in the same way on the coverage build, with
+The urgent load term was profiled in the same way on the coverage build of
+``make ci``, with
 ``perf`` call graphs on ``urgent_promote`` seed 1 (5,617 samples) and flat
 profiles of ``urgent_bound`` seed 1 and ``seq_bw`` seed 1. The results are
 given in the table below. The search of reads lent the class by a line
