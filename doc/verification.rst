@@ -599,7 +599,9 @@ generated files above 8 MB, which hold the test sequences and stay at
 build adds line coverage and each test writes its data file to ``cov/`` in
 the build folder. When ``ccache`` is installed the C++ is compiled through
 it, with the cache in ``build/ccache`` unless ``CCACHE_DIR`` is set. The
-wall time of each test is written beside its log (``.sec``). The limit was
+wall time of each test is written beside its log (``.sec``), and so is its
+verdict (``.verdict``). A test passes when it exits with zero and its log
+holds its PASS line, and the verdict file holds PASS or FAIL by that rule. The limit was
 raised from 1200 s after ``seq_bw`` reached it on an unloaded run of the
 list, because the two 20-interval runs need more than 1200 s of CPU each at
 ``-O0``.
@@ -2437,9 +2439,13 @@ survived as the two waived rows. The table below gives each row's result.
 M01 took the longest build because it was the first to need the root file of
 the model rebuilt, before the object cache held it.
 
-The directed rows were run one at a time with ``mutants/run_one.sh``, each
-from a full coverage build of the design with the replayed-REF change, and
-have not yet run within a whole ``make mutants``. Their results and the
+The directed rows D01 to D03 were run one at a time with
+``mutants/run_one.sh``, each from a full coverage build of the design with
+the replayed-REF change. D05 was run by ``mutants/run.sh`` on a copy whose
+table held D05 and M29 alone, with ``MUTANT_BASE`` and ``MUTANT_REFERENCE``
+naming a coverage build of the design with the register checks. Both rows
+were killed and both reference tests passed. No directed row has yet run
+within a whole ``make mutants``. Their results and the
 checks that stopped the tests are listed below.
 
 .. list-table::
@@ -2464,6 +2470,11 @@ checks that stopped the tests are listed below.
      - build 1640 s, test 41 s
      - An SRE with one extra REF owed from the last SRX, the device model's
        SRE-while-owed check
+   * - D05
+     - Killed
+     - build 49 s, test 0 s
+     - The reserved-bit check of the register words (``a_reserved_zero`` in
+       ``opd_regs_cfg``), right after reset
 
 17.3 Equivalence proofs
 -----------------------
@@ -2524,8 +2535,8 @@ line that each prints for its wall time.
      - ``ci: <target> took N s``
 
 The mutants follow the test list, so the verdicts of the tests that the
-mutant table names are read from the logs of the list instead of being run
-a second time. A named test that is missing from the list, or did not pass
+mutant table names are read from the verdict files of the list (section 7)
+instead of being run a second time. A named test that is missing from the list, or did not pass
 there, fails the mutant run. Without ``MUTANT_REFERENCE`` the mutant run makes
 its own reference run as before.
 
@@ -2558,6 +2569,37 @@ refresh intervals after 45 s. The scan is now skipped when neither the read
 nor any held request of its port is urgent, because it then changes nothing.
 ``seq_bw`` seed 1 keeps its result at 20 refresh intervals (96.9%, 14 REF),
 and the whole list passed on the new build (section 18.3).
+
+The urgent load term was profiled in the same way on the coverage build of
+``make ci``, with
+``perf`` call graphs on ``urgent_promote`` seed 1 (5,617 samples) and flat
+profiles of ``urgent_bound`` seed 1 and ``seq_bw`` seed 1. The results are
+given in the table below. The search of reads lent the class by a line
+(``lend_time``) stays below 1%, so it was left as it is. The cost lies in
+the walk over every request kept for the four ports at each urgent
+completion (``urgent_lines_ahead``) and in the lending scan of each new read
+(``note_lend``), together with the reference counting of the requests that
+they copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - ``lend_time``
+     - ``urgent_lines_ahead``
+     - ``note_lend``
+   * - ``urgent_promote`` seed 1, with callees
+     - 0.6%
+     - 33.9%
+     - 8.0%
+   * - ``urgent_bound`` seed 1, own time
+     - 0.1%
+     - 27.7%
+     - 10.5%
+   * - ``seq_bw`` seed 1, own time
+     - not sampled
+     - not sampled
+     - not sampled
 
 18.3 Measured parts
 -------------------
