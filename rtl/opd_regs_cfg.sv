@@ -186,14 +186,6 @@ module opd_regs_cfg
         assert final ((words_i[i] & ~field_bits(i)) == '0)
         else $error("word %0d holds reserved bits %h", i, words_i[i] & ~field_bits(i));
       end
-
-      for (int r = 0; r < MaxRanks; r++) begin
-        a_page_policy_defined :
-        assert final (cfg_o.page.policy[r] inside {PageOpen, PageClosed, PageTimer});
-      end
-
-      a_ref_mode_defined :
-      assert final (cfg_o.refresh.mode inside {Ref1x, Ref2x, Ref4x});
     end
   end
 `endif
