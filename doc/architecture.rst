@@ -660,6 +660,21 @@ cycles, after ``SCHED.drain_min`` write CAS, or when no aged write is left,
 and the count then starts again from zero, so two slots are at least 64
 cycles apart.
 
+A queued urgent read raises the read level, so a write drain stops while
+that read still waits for its PRE, ACT and tRCD. Under the ``urgent_bound``
+load the data bus is then 19.0% to 19.8% busy, against 42.4% to 43.9% with
+the writes alone. Two forms of a just-in-time preemption were built, in which
+the drain goes on in other banks until one more write would delay the urgent
+read's first RD. The first kept an urgent read out of the mode decision until
+its ACT was picked, and reached 23.0% to 23.5% on six seeds, but with it the
+full design missed 400 MHz by 72.2 ps in ``make synth``. The second held each
+normal write against a registered lead per rank and bank group. Its first
+form reached 20.8% to 21.6%, and its final form lengthened the worst path of
+``opd_scheduler`` synthesized alone from 1,613.3 ps to 2,204.1 ps. Neither is
+in the design. Counted from the DFI traces of that load, the urgent RDs take
+13% of the cycles, and writes in the room between them would bring the
+occupancy to about 29% to 36%.
+
 A partial write whose line has an older unissued write holding a full line
 does not wait for that write to reach the devices. Its RMW candidate carries
 the older entry in ``widx``, and the scheduler issues it as a ``CasFwd`` with
