@@ -889,9 +889,17 @@ still counts them. In the cycle the rank leaves ``RankLost``, negative debt is
 set to zero and pull-in is blocked until the refresh counters are next
 cleared by self-refresh. The extras are sent in both cases, and a device that
 ignored the SRE counts them as pulled-in refreshes. The pull-in limit of 2x
-and 4x mode is therefore two or four below the postpone limit. Either way the
-device then sees neither more postponed nor more pulled-in refreshes than the
-limits allow.
+and 4x mode is therefore two or four below the postpone limit.
+
+Further SREs can be lost before the rank reaches self-refresh, and a device
+that ignores all of them would take two or four more pulled-in refreshes at
+each recovery. While pull-in is blocked, each extra REF is therefore paid off
+the debt like a REF of the schedule, and the refresh is forced at the pull-in
+limit instead of the postpone limit, because a device that executed the SRE
+does not count the extras. SRE also waits until the debt is no longer
+negative, so a later recovery has no credit to drop. Either way the device
+then sees neither more postponed nor more pulled-in refreshes than the limits
+allow.
 
 ``dfi_lp_ctrl_req_o`` is raised one cycle after every configured rank has
 reached self-refresh, with ``dfi_lp_ctrl_wakeup_o`` fixed at 4 (256 DFI clock

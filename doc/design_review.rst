@@ -555,5 +555,20 @@ the device rules. The table gives each with its fix.
        hold before PREA had moved the sequence by a cycle
      - Medium
      - SRE is not offered while the rank owes a refresh, and the sequence
-       turns back to REF in the next cycle
+       turns back to REF in the next cycle. With this fix the test ran on
+       into a third lost SRE and found D9
+     - ``alert_sre_2x``
+   * - D9
+     - The extras after a lost SRE were left out of the debt, and the room
+       of two (2x) or four (4x) below the postpone limit covers them only
+       once. A device that ignores every SRE counts the extras of each
+       recovery as pulled-in refreshes. In ``alert_sre_2x`` seed 1 the third
+       lost SRE took it to 17 REF2x pulled in (14 before the first SRE, two
+       extras each after the second and third)
+     - High
+     - While pull-in is blocked after a lost SRE, the extras are paid off
+       the debt, the forced limit drops to the pull-in limit, and SRE waits
+       until the debt is no longer negative. A device that ignored the SRE
+       then stays at most two or four refreshes ahead of the pull-in limit,
+       and one that executed it at most that far behind the debt
      - ``alert_sre_2x``

@@ -1404,8 +1404,10 @@ then awake, and its refresh schedule continues as if the SRE had not been
 sent, so the refreshes that came due meanwhile are owed. Refreshes pulled in
 before the SRE no longer count, because a device that executed the SRE has
 forgotten them, and the rank pulls in no refresh until it has been in
-self-refresh again. It enters self-refresh again only after a further
-``PWR.sr_idle`` idle cycles.
+self-refresh again. Until then its extra REF commands count as refreshes of
+the schedule, and a refresh is forced from 14 (2x) or 28 (4x) owed. It
+enters self-refresh again only after a further ``PWR.sr_idle`` idle cycles,
+and not while the extras have left it ahead of the schedule.
 
 The recovery SRX restarts the REF count of section 7.5 like any other SRX.
 When the count at the lost SRE calls for extra REF commands, the rank

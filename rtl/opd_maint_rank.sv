@@ -30,6 +30,7 @@ module opd_maint_rank
     input logic owed_i,
     input logic forced_i,
     input logic pull_ok_i,
+    input logic sre_wait_i,
     input logic zq_due_i,
 
     // Maintenance slot
@@ -42,6 +43,7 @@ module opd_maint_rank
     output logic self_refresh_o,
     output logic settled_o,
     output logic ref_done_o,
+    output logic extra_done_o,
     output logic zq_done_o,
     output logic forfeit_o,
     output logic ref_lost_o
@@ -111,7 +113,7 @@ module opd_maint_rank
   assign quiet   = !rank_pending_i && !urgent_pending_i && !mrs_hold_i;
   assign pull_in = quiet && pull_ok_i && (idle_q >= PullInIdle);
   assign pd_want = quiet && cfg_i.pwr.pd_en && (idle_q >= cfg_i.pwr.pd_idle);
-  assign sr_want = quiet && cfg_i.pwr.sr_en && (idle_q >= cfg_i.pwr.sr_idle);
+  assign sr_want = quiet && cfg_i.pwr.sr_en && (idle_q >= cfg_i.pwr.sr_idle) && !sre_wait_i;
 
   // A busy rank calibrates right after a refresh, in the same hold. Urgent
   // work can postpone that refresh for the whole postpone limit, so while
@@ -391,6 +393,7 @@ module opd_maint_rank
   assign self_refresh_o = (state_q == RankSrx) || self_counted;
   assign settled_o      = self_counted;
   assign ref_done_o     = gnt_i && (state_q == RankRef);
+  assign extra_done_o   = gnt_i && (state_q == RankExit);
   assign zq_done_o      = gnt_i && (state_q == RankZq);
   assign forfeit_o      = lost_wake;
 

@@ -22,6 +22,7 @@ module opd_refresh
     input logic run_i,
     input logic pause_i,
     input logic ref_done_i,
+    input logic extra_done_i,
     input logic zq_done_i,
     input logic forfeit_i,
     input logic ref_lost_i,
@@ -30,6 +31,7 @@ module opd_refresh
     output logic                  owed_o,
     output logic                  forced_o,
     output logic                  pull_ok_o,
+    output logic                  sre_wait_o,
     output logic                  zq_due_o,
     output logic [PostponedW-1:0] postponed_o
 );
@@ -52,6 +54,7 @@ module opd_refresh
   debt_t                debt_q;
   logic                 refresh_on;
   logic                 pull_block_q;
+  logic                 paid;
   debt_t                spare_q;
   logic  [ZqCountW-1:0] zq_count_q;
   logic                 zq_on;
@@ -108,6 +111,14 @@ module opd_refresh
   // SRE may have been executed by the device, which then forgets refreshes
   // pulled in before it, so that credit is forfeited and pull-in waits for
   // the next self-refresh.
+  //
+  // Until then the extras of each recovery SRX are paid off the debt, because
+  // a device that ignored the SRE counts them as refreshes and would otherwise
+  // gain two or four pulled-in REF at every further lost SRE. A device that
+  // executed the SRE does not count them, so the forced limit drops to the
+  // pull-in limit meanwhile.
+  assign paid         = ref_done_i || (extra_done_i && pull_block_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_count_q <= '0;
@@ -128,7 +139,7 @@ module opd_refresh
     end else begin
       tick_count_q <= tick ? '0 : tick_count_q + 1'b1;
       unique case ({
-        tick, ref_done_i
+        tick, paid
       })
         2'b10:   debt_q <= debt_q + debt_t'(1);
         2'b01:   debt_q <= debt_q - debt_t'(1);
@@ -138,7 +149,12 @@ module opd_refresh
   end
 
   assign owed_o    = (debt_q > debt_t'(0));
-  assign forced_o  = (debt_q >= limit);
+  assign forced_o  = (debt_q >= (pull_block_q ? pull_limit : limit));
+
+  // SRE waits for the ticks that repay the extras, so the next forfeit finds
+  // no negative debt to drop
+  assign sre_wait_o = pull_block_q && (debt_q < debt_t'(0));
+
   // A replayed REF may have reached the device twice, so each one found by
   // an alert lowers the pull-in limit by one until self-refresh.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,6 +216,10 @@ module opd_refresh
 
   a_no_refresh_when_off :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ref_done_i |-> refresh_on);
+
+  a_forfeit_without_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    forfeit_i && pull_block_q |-> (debt_q >= debt_t'(0)));
 
   a_forced_is_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) forced_o |-> owed_o);
