@@ -2438,9 +2438,10 @@ M01 took the longest build because it was the first to need the root file of
 the model rebuilt, before the object cache held it.
 
 The directed rows were run one at a time with ``mutants/run_one.sh``, each
-from a full coverage build of the design with the replayed-REF change, and
-have not yet run within a whole ``make mutants``. Their results and the
-checks that stopped the tests are listed below.
+from a full coverage build, and have not yet run within a whole ``make
+mutants``. D01 to D03 ran on the design with the replayed-REF change and D04
+on the current design. Their results and the checks that stopped the tests
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2464,6 +2465,16 @@ checks that stopped the tests are listed below.
      - build 1640 s, test 41 s
      - An SRE with one extra REF owed from the last SRX, the device model's
        SRE-while-owed check
+   * - D04
+     - Killed
+     - build 522 s, test 1 s
+     - The per-read urgent bound of the reference model in ``urgent_promote``
+
+D04 stops an urgent read from lending its class to the older queued reads of
+its line at its probe in ``opd_rd_queue``. The urgent read still waits for
+the older normal read, so every line stays correct and only its latency
+changes. The first urgent read behind a normal read took 1038 cycles from
+entry against a bound of 156, and the test stopped there.
 
 17.3 Equivalence proofs
 -----------------------

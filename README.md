@@ -81,7 +81,7 @@ Every figure below comes from the target named beside it.
 | RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.3% of branches over 110 tests, every plan cover point hit, on the RTL before the module splits | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +3.9 ps, 0 failing endpoints, 1,168,211 cells, 149,031 um2, on the RTL before the module splits (see known issues) | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (276.5 ps in `opd_dfi_cmd`) | +3.9 ps, against +382.6 ps for the worst path inside one unit (see known issues) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D03 are killed too | `make ci` (mutant step) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D04 are killed too, each run alone | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes, with the other six cores loaded (verification section 18.4) | `make ci` |
 | `.ci/run` wall time on 8 cores | about half an hour | not measured on an idle machine, about 39 minutes estimated from the CPU time of the parts | `make ci` |
@@ -120,8 +120,6 @@ they run and report without failing the suite. None is listed now.
 - The alert recovery reopens rows lowest bank first rather than in the order
   of their first use in the replay, which can cost a replayed read up to
   3 cycles.
-- The per-read failure check of `urgent_promote` has not been shown to fire
-  on a tightened bound.
 - `irq_counters` turns the urgent classes off across its alerts, so its
   reads are not checked against the recovery term of the urgent bound.
 - `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
