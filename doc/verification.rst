@@ -1921,13 +1921,17 @@ section 5.
      - One rank, port 2 urgent by port, QoS enabled. Isolated partial
        writes, 12,000 cycles of full-line reads and writes on four ports,
        correctable and uncorrectable errors flipped in the device, two
-       parity alerts, then failed recoveries up to the fatal stop
+       parity alerts with port 2 still urgent, then failed recoveries up to
+       the fatal stop
      - ``EVT0`` to ``EVT4`` against the DFI, ``EVT6`` equal to the partial
        writes, forwards plus demand reads equal to the AXI read lines,
        ``EVT7`` equal to the reads of port 2. ECC counters per bad code word,
        the log held until cleared, ``ALERT_CNT`` per fall of ALERT_n. For
        each of the six ``INT_STATUS`` sources, ``irq_o`` under three
-       enable masks, no clear without the byte strobe, W1C clear
+       enable masks, no clear without the byte strobe, W1C clear. Every
+       urgent read of the alert traffic within its bound with the recovery
+       term D_A of specification section 6.4, and at least one of them
+       within D_A cycles of an alert sample
    * - ``dfi_lp``
      - Two ranks. Four rounds of traffic and idle gaps with power-down only,
        eight with self-refresh only (each acknowledge behaviour in turn),
@@ -2019,13 +2023,14 @@ The results of the last run are listed below.
        apart (interval 1500), request low in the cycle the acknowledge fell,
        no command or data enable while an update was open
    * - ``irq_counters``
-     - Pass
-     - ``ECC_CE_CNT`` 12 for 12 corrected words in six lines, ``ECC_UE_CNT``
-       3 for 3 uncorrectable words, ``EVT6`` 24 for 24
-       partial writes, 105 forwards plus 2990 demand reads for 3095 read
-       lines, ``EVT7`` 1922 for 1922 reads of the urgent port, ``ALERT_CNT``
-       2 for 2 alerts. Urgent read at most 163 cycles over 2220 reads, each
-       within its bound
+     - Not run
+     - Not run since the urgent classes were kept on through the alerts.
+       The run before that change passed with ``ECC_CE_CNT`` 12 for 12
+       corrected words in six lines, ``ECC_UE_CNT`` 3 for 3 uncorrectable
+       words, ``EVT6`` 24 for 24 partial writes, 105 forwards plus 2990
+       demand reads for 3095 read lines, ``EVT7`` 1922 for 1922 reads of the
+       urgent port, ``ALERT_CNT`` 2 for 2 alerts, and urgent reads at most
+       163 cycles over 2220 reads, each within its bound
    * - ``dfi_lp``
      - Pass
      - 12 low-power requests for 12 self-refresh entries of both ranks, no
@@ -2042,10 +2047,13 @@ The results of the last run are listed below.
 The write load of ``urgent_qos`` keeps 32 writes open on each of three
 ports, but random page misses reach only 22% data-bus occupancy, so the
 channel is busy rather than saturated. In ``irq_counters`` the urgent
-classes are switched off before the alerts, so its urgent reads are not
-checked across a recovery. They took 134 to 178 cycles there, over 128 but
-inside the recovery term of specification section 6.4, which
-``alert_urgent`` checks.
+classes stay on through the alerts and the fatal stop, so the model holds
+every urgent read of port 2 to its full bound from entry, with one recovery
+term for each alert sample from D_A cycles before its entry to its last R
+beat. The term is taken at the programmed ``ALERT.window`` of 8 (95
+cycles). The reads of the fatal phase are held to the same bound, one term
+per failed recovery, and the reads still open at the stop are dropped
+unchecked.
 
 Each main check was shown to fire once, in a copy of the testbench with a
 wrong expectation: the regulator limit at twice the rate, an MRS value off

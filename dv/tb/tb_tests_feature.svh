@@ -736,6 +736,48 @@ task automatic irq_probe(int source);
   reg_write(RegIntEnable, 32'h0);
 endtask
 
+// Urgent reads of the alert traffic, held by the model to their bound with
+// one recovery term per alert sample near them
+task automatic urgent_across_recovery(tb_axi_txn reads[$]);
+  int     counted[2];
+  int     over   [2];
+  longint worst  [2];
+  longint bound  [2];
+  longint margin [2];
+  longint latency;
+  bit     crossed;
+
+  foreach (counted[k]) begin
+    counted[k] = 0;
+    over[k]    = 0;
+    worst[k]   = 0;
+    bound[k]   = 0;
+    margin[k]  = 1 << 30;
+  end
+  foreach (reads[i]) begin
+    if (!reads[i].urgent || !reads[i].done || reads[i].lines() != 1) continue;
+    if (reads[i].bound < 0) begin
+      tb_log::error($sformatf("no urgent bound applied to %s", reads[i].text()));
+      continue;
+    end
+    crossed = (model.alert_term(reads[i], 1'b0) != 0);
+    latency = reads[i].t_done - reads[i].t_entry;
+    counted[crossed]++;
+    if (latency > worst[crossed]) begin
+      worst[crossed] = latency;
+      bound[crossed] = reads[i].bound;
+    end
+    if (reads[i].bound - latency < margin[crossed]) margin[crossed] = reads[i].bound - latency;
+    if (latency > reads[i].bound) over[crossed]++;
+  end
+
+  $display("MEASURE urgent reads across a recovery, entry to last R: max %0d cycles (bound %0d there) over %0d reads, least margin %0d, %0d over their bound",
+           worst[1], bound[1], counted[1], margin[1], over[1]);
+  $display("MEASURE urgent reads of the alert traffic outside recoveries: max %0d cycles (bound %0d there) over %0d reads, least margin %0d, %0d over their bound",
+           worst[0], bound[0], counted[0], margin[0], over[0]);
+  if (counted[1] == 0) tb_log::error("no urgent read overlapped a recovery");
+endtask
+
 task automatic test_irq_counters();
   tb_dram_cfg_t         cfg;
   tb_ctrl_t             settings;
@@ -931,12 +973,10 @@ task automatic test_irq_counters();
   if (!value[31] || !value[8]) tb_log::error($sformatf("ECC_LOG_INFO %h after a UE", value));
   irq_probe(1);
 
-  // Alerts: two parity errors, each recovered. The urgent classes are
-  // switched off first, because a recovery can hold an urgent read past its
-  // bound and that case is not the subject here.
-  reg_write(RegQos, 32'h0000_00B0);
-  model.urgent_port_en = 1'b0;
-  model.qos_en         = 1'b0;
+  // Alerts: two parity errors, each recovered. Port 2 stays urgent, so the
+  // model holds its reads to the urgent bound with the recovery term.
+  if (!model.urgent_checked) tb_log::error("the urgent bound is not checked with these settings");
+  alert_reads.delete();
   alert_traffic_on = 1'b1;
   fork
     alert_line_traffic(lines, 30, 6);
@@ -957,6 +997,7 @@ task automatic test_irq_counters();
     tb_log::error($sformatf("ALERT_CNT rose by %0d for %0d alerts", count_end - count_start,
                             alert_falls.size() - alerts));
   irq_probe(2);
+  urgent_across_recovery(alert_reads);
 
   // Fatal: every recovery fails on its first command
   reg_write(RegIntEnable, 32'h8);

@@ -120,8 +120,9 @@ they run and report without failing the suite. None is listed now.
 - The alert recovery reopens rows lowest bank first rather than in the order
   of their first use in the replay, which can cost a replayed read up to
   3 cycles.
-- `irq_counters` turns the urgent classes off across its alerts, so its
-  reads are not checked against the recovery term of the urgent bound.
+- `irq_counters` now keeps its urgent classes on across its alerts, so its
+  urgent reads are held to the urgent bound with the recovery term, but it
+  has not run since that change.
 - `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
   carries no assertions.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
