@@ -92,7 +92,7 @@ Every figure below comes from the target named beside it.
 
 Each line below is a failing test, a missed target or a weakness, with its
 reason. Failing tests are listed in `dv/tests/cases/known_issues.list`, so
-they run and report without failing the suite. None is listed now.
+they run and report without failing the suite.
 
 - Under the `urgent_bound` load the data bus is 19.0% to 19.8% busy against
   42.4% to 43.9% for the writes alone, because any queued urgent read stops a
@@ -120,9 +120,13 @@ they run and report without failing the suite. None is listed now.
 - The alert recovery reopens rows lowest bank first rather than in the order
   of their first use in the replay, which can cost a replayed read up to
   3 cycles.
-- `irq_counters` now keeps its urgent classes on across its alerts, so its
-  urgent reads are held to the urgent bound with the recovery term, but it
-  has not run since that change.
+- `irq_counters` fails. It now keeps its urgent classes on across its
+  alerts, and its 14 urgent reads within the recovery term of an alert all
+  met their bound (at most 177 cycles against 231). Three urgent reads of
+  the alert traffic that completed before the first alert took 140 to 148
+  cycles from entry against bounds of 132 to 136. Their cause has not been
+  traced. That traffic also carries urgent writes of port 2 and puts 512
+  lines into four rows of every bank.
 - `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
   carries no assertions.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
