@@ -2696,3 +2696,183 @@ step.
 
 On eight cores the whole run has not been timed on an idle machine. From the
 CPU time of the parts in section 18.3 it is estimated at about 39 minutes.
+
+19. Urgent preemption tests
+===========================
+
+19.1 Checker
+------------
+
+The preemption tests check the rule under which a write drain goes on while
+an urgent read waits for its row. The checker works on the DFI command log
+after the traffic and takes each urgent one-line read that reached the
+DRAM. A bundle is the pick cycle of a command, two cycles before the DFI
+cycle that carries it. The RD of the read is the first RD of its line after
+the AR handshake, and R is its bundle. The ACT of the read is the last ACT
+of its row before R that lies after its entry into the port tables, and its
+PRE is the command that closed the bank between the entry and that ACT.
+The first pick P cannot be seen on the DFI. It is taken as the entry + 3
+(the AR handshake + 4), or the bundle of the read's first own command when
+that is earlier. Under load the ACT of a read whose bank was ready often
+comes in that bundle and not earlier, so the first pick is not earlier
+either. A later P only widens the tolerance of a write in the bundle of P.
+
+The write-to-read distance D of a write W and a read U is given in the table
+below, in bundles from W to U, at DDR4-3200 with the register reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - W and U
+     - Formula
+     - D
+   * - Same rank and bank group
+     - ``ceil((AL + CWL + PL + 4 + tWTR_L + wr_phase - rd_phase) / 4)``
+     - 10
+   * - Same rank, other bank group
+     - The same with ``tWTR_S``
+     - 8
+   * - Other rank
+     - ``ceil((TURN.wtr_rank + wr_phase - rd_phase) / 4)``
+     - 2
+
+A write counts as aged when its DFI bundle is at least ``AGE.write``
+cycles after its AW or last W, whichever is later. That is the earliest cycle
+in which its line can have entered the write queue, so the age is never
+underestimated. Aged writes are exempt from the checks of writes and are
+counted. The checks are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - Write sets the RD
+     - A normal WR or WRA to U's rank in a bundle t with P < t < R has
+       t + D = R, R is later than the bundle that the device rules allow
+       with the writes of the rank from P + 1 to R - 1 left out, and the RD
+       phase was free in one of the bundles between. The allowed bundle
+       comes from the device timing model, replayed over the 400 cycles
+       before the RD
+   * - Write to U's bank
+     - A normal WR or WRA to U's bank lies in a bundle t with P < t < R
+   * - Normal ACT
+     - With no other urgent read outstanding from P to R, an ACT to U's
+       rank that opens no waiting urgent read's row lies after U's PRE, or
+       in the 5 bundles before U's ACT, and after P
+   * - Drain goes on
+     - U waits alone 6 bundles or more from P to its PRE, no write CAS is on
+       the DFI in that wait, and a write to an open row of another bank was
+       answered with B before the wait and issued after it. Reads within 64
+       cycles of a REF of the rank, or with a maintenance command in their
+       interval, are left out. Another urgent read whose row is open
+       preempts the drain, so a read that waits beside one is left out
+
+The PRE and ACT of U are also timed against the device rules, from P and
+from the last maintenance command of the rank. Their lag is printed, not
+failed, because the rule asks for the earliest bundle that the controller's
+timing checker allows, which can be a cycle or two after the device rules,
+and the unchanged design already shows lags of up to 2 bundles.
+
+The rule names three tolerances of the implementation. Two are counted in
+lines of their own rather than failed: a write that sets the RD of one of
+two urgent reads of a bank group that wait at once, and a drain that stops
+while U waits for its ACT. A write in the bundle of P stays in the replay
+that gives the allowed bundle, so it is neither failed nor counted. The counts are printed as ``MEASURE`` lines, together with the
+number of urgent reads in each case (row hit, closed bank, other row open,
+inside a refresh) and the largest distance between R and the bundle the
+other rules allow.
+
+19.2 Tests
+----------
+
+Every test runs at DDR4-3200 in one rank, with port 3 urgent by port and
+AxQOS above 11 urgent on the other ports. Writes of ports 0 to 2 carry AxQOS
+0. The tests are listed in the table below, and each fails on any check of
+section 19.1 besides the common checks of section 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Further pass criterion
+   * - ``urgent_preempt_row``
+     - Open policy, refresh off. 32 rounds, one per bank. The drain writes
+       row X of the bank and random rows of the other banks, half of them
+       to one home row per bank. After 1 to 6 writes of row X are on the
+       DFI, and 0 to 3 cycles more, an urgent read of row Y of that bank
+       arrives while the drain goes on
+     - 
+   * - ``urgent_preempt_group``
+     - As ``urgent_preempt_row``, with two banks of one bank group written
+       at rows X1 and X2, and urgent reads of rows Y1 and Y2 of those banks
+       0 to 3 cycles apart, on port 3 and on port 2 with AxQOS 15
+     - 
+   * - ``urgent_preempt_aged``
+     - Closed policy, refresh off, ``AGE.write`` 256. The load of
+       ``urgent_bound`` (64 writes of random lines open on each of ports 0
+       to 2, four urgent reads of random lines open on port 3) for 8,000
+       cycles
+     - At least one aged write picked while an urgent read waited
+   * - ``urgent_preempt_refresh``
+     - Open policy, tREFI 3,120 nCK (a REF every 780 cycles). The same load
+       for 8,000 cycles
+     - At least one urgent read inside a refresh
+   * - ``urgent_preempt_load``
+     - tREFI 12,480 nCK. The same load for three refresh intervals, closed
+       policy (seed 1) and open policy (seed 2, ``+OPEN_PAGE``)
+     - 
+
+In ``urgent_preempt_aged`` the model does not hold the urgent reads to the
+urgent bound, which assumes the reset ``AGE`` values. The other tests keep
+those values, so the model checks every urgent read against its bound of
+specification section 6.4. The plusargs ``ROUNDS`` and ``CYCLES`` change the
+length of a run.
+
+19.3 Results
+------------
+
+The tests were run on this design, which has no preemption rule, and on the
+RTL of the design branch that adds it, built into this testbench through
+``RTL_LIST``. On this design the run used an earlier form of the checker, in
+which P was the entry + 2 and the drain check also took reads that waited
+beside another urgent read. The results are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - This design
+     - Design branch
+   * - ``urgent_preempt_row``
+     - Pass, 32 reads, RD never after the allowed bundle
+     - Pass, 32 reads, RD never after the allowed bundle
+   * - ``urgent_preempt_group``
+     - Pass, RD at most 1 cycle after the allowed bundle
+     - Pass, 11 writes counted under the bank group tolerance, RD at most
+       4 cycles after the allowed bundle
+   * - ``urgent_preempt_aged``
+     - Fail, the drain stopped in 6 waits for a PRE. Urgent PRE up to 11
+       cycles after the device rules allowed it
+     - Pass, 3,925 aged writes picked while an urgent read waited. Urgent
+       PRE up to 18 cycles after the device rules allowed it, occupancy
+       28.9% against 26.7%
+   * - ``urgent_preempt_refresh``
+     - Pass, 29 reads inside a refresh
+     - Pass, 28 reads inside a refresh, 4 writes under the bank group
+       tolerance
+   * - ``urgent_preempt_load`` seeds 1 and 2
+     - Pass, occupancy 19.1% and 19.4%
+     - Pass, 2 and 8 writes under the bank group tolerance, occupancy 21.4%
+       and 22.2%
+
+In a first run on the design branch, with P taken as the entry + 2, 1 to 54
+writes per test were picked in the bundle after P and set the RD 1 to 2
+cycles after the bundle the other rules allowed. In the cases shown, the
+read's own ACT came in that bundle or the next. In the one traced, its bank
+was ready a bundle earlier, so the read reached the scheduler no earlier
+than the entry + 3. P was moved there, and these writes now fall under the
+tolerance of a write in the bundle of P. If the first pick is the entry +
+2, they break the rule. The PRE and ACT of an urgent read lag the device
+rules by at most 2 cycles in every test except ``urgent_preempt_aged``.

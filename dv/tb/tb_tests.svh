@@ -434,6 +434,7 @@ endtask
 `include "tb_tests_recovery.svh"
 `include "tb_tests_deadline.svh"
 `include "tb_tests_corner.svh"
+`include "tb_tests_urgent_check.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -518,6 +519,11 @@ task automatic run_test(string name);
     "alert_ref_sre_4x":   test_alert_ref_sre(4);
     "urgent_promote":     test_urgent_promote();
     "reset_in_recovery":  test_reset_in_recovery();
+    "urgent_preempt_row":     test_urgent_preempt_row();
+    "urgent_preempt_group":   test_urgent_preempt_group();
+    "urgent_preempt_aged":    test_urgent_preempt_aged();
+    "urgent_preempt_refresh": test_urgent_preempt_refresh();
+    "urgent_preempt_load":    test_urgent_preempt_load();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
