@@ -2835,9 +2835,11 @@ length of a run.
 
 The tests were run on this design, which has no preemption rule, and on the
 RTL of the design branch that adds it, built into this testbench through
-``RTL_LIST``. On this design the run used an earlier form of the checker, in
-which P was the entry + 2 and the drain check also took reads that waited
-beside another urgent read. The results are listed in the table below.
+``RTL_LIST``. The results are listed in the table below. On this design a
+write picked in the bundle after the urgent read's first own command still
+sets its RD, 2 to 4 cycles late, because the drain stops only once the
+mode changes. That is the behaviour the rule replaces, so the four tests
+that fail on it are listed in ``dv/tests/cases/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
@@ -2853,17 +2855,17 @@ beside another urgent read. The results are listed in the table below.
      - Pass, 11 writes counted under the bank group tolerance, RD at most
        4 cycles after the allowed bundle
    * - ``urgent_preempt_aged``
-     - Fail, the drain stopped in 6 waits for a PRE. Urgent PRE up to 11
-       cycles after the device rules allowed it
+     - Fail, 1 write sets an urgent RD. Urgent PRE up to 11 cycles after
+       the device rules allowed it
      - Pass, 3,925 aged writes picked while an urgent read waited. Urgent
        PRE up to 18 cycles after the device rules allowed it, occupancy
        28.9% against 26.7%
    * - ``urgent_preempt_refresh``
-     - Pass, 29 reads inside a refresh
+     - Fail, 25 writes set an urgent RD
      - Pass, 28 reads inside a refresh, 4 writes under the bank group
        tolerance
    * - ``urgent_preempt_load`` seeds 1 and 2
-     - Pass, occupancy 19.1% and 19.4%
+     - Fail, 48 and 37 writes set an urgent RD. Occupancy 19.1% and 19.4%
      - Pass, 2 and 8 writes under the bank group tolerance, occupancy 21.4%
        and 22.2%
 

@@ -127,6 +127,11 @@ they run and report without failing the suite.
   cycles from entry against bounds of 132 to 136. Their cause has not been
   traced. That traffic also carries urgent writes of port 2 and puts 512
   lines into four rows of every bank.
+- `urgent_preempt_aged`, `urgent_preempt_refresh` and both seeds of
+  `urgent_preempt_load` fail on this design, because they check the urgent
+  preemption rule that it does not have. Writes picked after an urgent
+  read's first command still delay its RD by 2 to 4 cycles. They pass on
+  the RTL of the branch that adds the rule.
 - `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
   carries no assertions.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
