@@ -2837,8 +2837,7 @@ The tests were run on this design, which has no preemption rule, and on the
 RTL of the design branch that adds it, built into this testbench through
 ``RTL_LIST``. The results are listed in the table below. On this design a
 write picked in the bundle after the urgent read's first own command still
-sets its RD, 2 to 4 cycles late, because the drain stops only once the
-mode changes. That is the behaviour the rule replaces, so the four tests
+sets its RD, 2 to 4 cycles late. The rule forbids such writes, so the four tests
 that fail on it are listed in ``dv/tests/cases/known_issues.list``.
 
 .. list-table::
