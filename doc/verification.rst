@@ -1923,13 +1923,17 @@ section 5.
      - One rank, port 2 urgent by port, QoS enabled. Isolated partial
        writes, 12,000 cycles of full-line reads and writes on four ports,
        correctable and uncorrectable errors flipped in the device, two
-       parity alerts, then failed recoveries up to the fatal stop
+       parity alerts with port 2 still urgent, then failed recoveries up to
+       the fatal stop
      - ``EVT0`` to ``EVT4`` against the DFI, ``EVT6`` equal to the partial
        writes, forwards plus demand reads equal to the AXI read lines,
        ``EVT7`` equal to the reads of port 2. ECC counters per bad code word,
        the log held until cleared, ``ALERT_CNT`` per fall of ALERT_n. For
        each of the six ``INT_STATUS`` sources, ``irq_o`` under three
-       enable masks, no clear without the byte strobe, W1C clear
+       enable masks, no clear without the byte strobe, W1C clear. Every
+       urgent read of the alert traffic within its bound with the recovery
+       term D_A of specification section 6.4, and at least one of them
+       within D_A cycles of an alert sample
    * - ``dfi_lp``
      - Two ranks. Four rounds of traffic and idle gaps with power-down only,
        eight with self-refresh only (each acknowledge behaviour in turn),
@@ -2021,13 +2025,16 @@ The results of the last run are listed below.
        apart (interval 1500), request low in the cycle the acknowledge fell,
        no command or data enable while an update was open
    * - ``irq_counters``
-     - Pass
+     - Fail (known issue)
      - ``ECC_CE_CNT`` 12 for 12 corrected words in six lines, ``ECC_UE_CNT``
-       3 for 3 uncorrectable words, ``EVT6`` 24 for 24
-       partial writes, 105 forwards plus 2990 demand reads for 3095 read
-       lines, ``EVT7`` 1922 for 1922 reads of the urgent port, ``ALERT_CNT``
-       2 for 2 alerts. Urgent read at most 163 cycles over 2220 reads, each
-       within its bound
+       3 for 3 uncorrectable words, ``EVT6`` 24 for 24 partial writes, 105
+       forwards plus 2990 demand reads for 3095 read lines, ``EVT7`` 1922 for
+       1922 reads of the urgent port, ``ALERT_CNT`` 2 for 2 alerts. In the
+       alert traffic, 14 urgent reads within the recovery term of an alert
+       took at most 177 cycles from entry (bound 231 there, least margin 54).
+       Of the 126 other urgent reads of that traffic, 3 exceeded their bound
+       (140 to 148 cycles against 132 to 136), all completed before the
+       first alert
    * - ``dfi_lp``
      - Pass
      - 12 low-power requests for 12 self-refresh entries of both ranks, no
@@ -2044,10 +2051,17 @@ The results of the last run are listed below.
 The write load of ``urgent_qos`` keeps 32 writes open on each of three
 ports, but random page misses reach only 22% data-bus occupancy, so the
 channel is busy rather than saturated. In ``irq_counters`` the urgent
-classes are switched off before the alerts, so its urgent reads are not
-checked across a recovery. They took 134 to 178 cycles there, over 128 but
-inside the recovery term of specification section 6.4, which
-``alert_urgent`` checks.
+classes stay on through the alerts and the fatal stop, so the model holds
+every urgent read of port 2 to its full bound from entry, with one recovery
+term for each alert sample from D_A cycles before its entry to its last R
+beat. The term is taken at the programmed ``ALERT.window`` of 8 (95
+cycles). The reads of the fatal phase are held to the same bound, one term
+per failed recovery, and the reads still open at the stop are dropped
+unchecked. The three reads over their bound in the alert traffic
+have not been traced. That traffic differs from the earlier phase of the
+test in two ways: port 2 also writes, so urgent writes compete with the
+urgent reads, and every port reads and writes the 512 lines that fall into
+four rows of each bank.
 
 Each main check was shown to fire once, in a copy of the testbench with a
 wrong expectation: the regulator limit at twice the rate, an MRS value off
@@ -2439,14 +2453,13 @@ survived as the two waived rows. The table below gives each row's result.
 M01 took the longest build because it was the first to need the root file of
 the model rebuilt, before the object cache held it.
 
-The directed rows D01 to D03 were run one at a time with
-``mutants/run_one.sh``, each from a full coverage build of the design with
-the replayed-REF change. D05 was run by ``mutants/run.sh`` on a copy whose
-table held D05 and M29 alone, with ``MUTANT_BASE`` and ``MUTANT_REFERENCE``
-naming a coverage build of the design with the register checks. Both rows
-were killed and both reference tests passed. No directed row has yet run
-within a whole ``make mutants``. Their results and the
-checks that stopped the tests are listed below.
+The directed rows were run one at a time with ``mutants/run_one.sh``, each
+from a full coverage build, D01 to D03 on the design with the replayed-REF
+change and D04 on the current design. D05 was run by ``mutants/run.sh`` on a
+copy whose table held D05 and M29 alone, with ``MUTANT_BASE`` and
+``MUTANT_REFERENCE`` naming a coverage build of the design with the register
+checks. Every row was killed and every reference test passed. Their results
+and the checks that stopped the tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2470,11 +2483,21 @@ checks that stopped the tests are listed below.
      - build 1640 s, test 41 s
      - An SRE with one extra REF owed from the last SRX, the device model's
        SRE-while-owed check
+   * - D04
+     - Killed
+     - build 522 s, test 1 s
+     - The per-read urgent bound of the reference model in ``urgent_promote``
    * - D05
      - Killed
      - build 49 s, test 0 s
      - The reserved-bit check of the register words (``a_reserved_zero`` in
        ``opd_regs_cfg``), right after reset
+
+D04 stops an urgent read from lending its class to the older queued reads of
+its line at its probe in ``opd_rd_queue``. The urgent read still waits for
+the older normal read, so every line stays correct and only its latency
+changes. The first urgent read behind a normal read took 1038 cycles from
+entry against a bound of 156, and the test stopped there.
 
 17.3 Equivalence proofs
 -----------------------
@@ -2713,3 +2736,184 @@ step.
 
 On eight cores the whole run has not been timed on an idle machine. From the
 CPU time of the parts in section 18.3 it is estimated at about 39 minutes.
+
+19. Urgent preemption tests
+===========================
+
+19.1 Checker
+------------
+
+The preemption tests check the rule under which a write drain goes on while
+an urgent read waits for its row. The checker works on the DFI command log
+after the traffic and takes each urgent one-line read that reached the
+DRAM. A bundle is the pick cycle of a command, two cycles before the DFI
+cycle that carries it. The RD of the read is the first RD of its line after
+the AR handshake, and R is its bundle. The ACT of the read is the last ACT
+of its row before R that lies after its entry into the port tables, and its
+PRE is the command that closed the bank between the entry and that ACT.
+The first pick P cannot be seen on the DFI. It is taken as the entry + 3
+(the AR handshake + 4), or the bundle of the read's first own command when
+that is earlier. Under load the ACT of a read whose bank was ready often
+comes in that bundle and not earlier, so the first pick is not earlier
+either. A later P only widens the tolerance of a write in the bundle of P.
+
+The write-to-read distance D of a write W and a read U is given in the table
+below, in bundles from W to U, at DDR4-3200 with the register reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - W and U
+     - Formula
+     - D
+   * - Same rank and bank group
+     - ``ceil((AL + CWL + PL + 4 + tWTR_L + wr_phase - rd_phase) / 4)``
+     - 10
+   * - Same rank, other bank group
+     - The same with ``tWTR_S``
+     - 8
+   * - Other rank
+     - ``ceil((TURN.wtr_rank + wr_phase - rd_phase) / 4)``
+     - 2
+
+A write counts as aged when its DFI bundle is at least ``AGE.write``
+cycles after its AW or last W, whichever is later. That is the earliest cycle
+in which its line can have entered the write queue, so the age is never
+underestimated. Aged writes are exempt from the checks of writes and are
+counted. The checks are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - Write sets the RD
+     - A normal WR or WRA to U's rank in a bundle t with P < t < R has
+       t + D = R, R is later than the bundle that the device rules allow
+       with the writes of the rank from P + 1 to R - 1 left out, and the RD
+       phase was free in one of the bundles between. The allowed bundle
+       comes from the device timing model, replayed over the 400 cycles
+       before the RD
+   * - Write to U's bank
+     - A normal WR or WRA to U's bank lies in a bundle t with P < t < R
+   * - Normal ACT
+     - With no other urgent read outstanding from P to R, an ACT to U's
+       rank that opens no waiting urgent read's row lies after U's PRE, or
+       in the 5 bundles before U's ACT, and after P
+   * - Drain goes on
+     - U waits alone 6 bundles or more from P to its PRE, no write CAS is on
+       the DFI in that wait, and a write to an open row of another bank was
+       answered with B before the wait and issued after it. Reads within 64
+       cycles of a REF of the rank, or with a maintenance command in their
+       interval, are left out. Another urgent read whose row is open
+       preempts the drain, so a read that waits beside one is left out
+
+The PRE and ACT of U are also timed against the device rules, from P and
+from the last maintenance command of the rank. Their lag is printed, not
+failed, because the rule asks for the earliest bundle that the controller's
+timing checker allows, which can be a cycle or two after the device rules,
+and the unchanged design already shows lags of up to 2 bundles.
+
+The rule names three tolerances of the implementation. Two are counted in
+lines of their own rather than failed: a write that sets the RD of one of
+two urgent reads of a bank group that wait at once, and a drain that stops
+while U waits for its ACT. A write in the bundle of P stays in the replay
+that gives the allowed bundle, so it is neither failed nor counted. The counts are printed as ``MEASURE`` lines, together with the
+number of urgent reads in each case (row hit, closed bank, other row open,
+inside a refresh) and the largest distance between R and the bundle the
+other rules allow.
+
+19.2 Tests
+----------
+
+Every test runs at DDR4-3200 in one rank, with port 3 urgent by port and
+AxQOS above 11 urgent on the other ports. Writes of ports 0 to 2 carry AxQOS
+0. The tests are listed in the table below, and each fails on any check of
+section 19.1 besides the common checks of section 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Further pass criterion
+   * - ``urgent_preempt_row``
+     - Open policy, refresh off. 32 rounds, one per bank. The drain writes
+       row X of the bank and random rows of the other banks, half of them
+       to one home row per bank. After 1 to 6 writes of row X are on the
+       DFI, and 0 to 3 cycles more, an urgent read of row Y of that bank
+       arrives while the drain goes on
+     - 
+   * - ``urgent_preempt_group``
+     - As ``urgent_preempt_row``, with two banks of one bank group written
+       at rows X1 and X2, and urgent reads of rows Y1 and Y2 of those banks
+       0 to 3 cycles apart, on port 3 and on port 2 with AxQOS 15
+     - 
+   * - ``urgent_preempt_aged``
+     - Closed policy, refresh off, ``AGE.write`` 256. The load of
+       ``urgent_bound`` (64 writes of random lines open on each of ports 0
+       to 2, four urgent reads of random lines open on port 3) for 8,000
+       cycles
+     - At least one aged write picked while an urgent read waited
+   * - ``urgent_preempt_refresh``
+     - Open policy, tREFI 3,120 nCK (a REF every 780 cycles). The same load
+       for 8,000 cycles
+     - At least one urgent read inside a refresh
+   * - ``urgent_preempt_load``
+     - tREFI 12,480 nCK. The same load for three refresh intervals, closed
+       policy (seed 1) and open policy (seed 2, ``+OPEN_PAGE``)
+     - 
+
+In ``urgent_preempt_aged`` the model does not hold the urgent reads to the
+urgent bound, which assumes the reset ``AGE`` values. The other tests keep
+those values, so the model checks every urgent read against its bound of
+specification section 6.4. The plusargs ``ROUNDS`` and ``CYCLES`` change the
+length of a run.
+
+19.3 Results
+------------
+
+The tests were run on this design, which has no preemption rule, and on the
+RTL of the design branch that adds it, built into this testbench through
+``RTL_LIST``. The results are listed in the table below. On this design a
+write picked in the bundle after the urgent read's first own command still
+sets its RD, 2 to 4 cycles late. The rule forbids such writes, so the four tests
+that fail on it are listed in ``dv/tests/cases/known_issues.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - This design
+     - Design branch
+   * - ``urgent_preempt_row``
+     - Pass, 32 reads, RD never after the allowed bundle
+     - Pass, 32 reads, RD never after the allowed bundle
+   * - ``urgent_preempt_group``
+     - Pass, RD at most 1 cycle after the allowed bundle
+     - Pass, 11 writes counted under the bank group tolerance, RD at most
+       4 cycles after the allowed bundle
+   * - ``urgent_preempt_aged``
+     - Fail, 1 write sets an urgent RD. Urgent PRE up to 11 cycles after
+       the device rules allowed it
+     - Pass, 3,925 aged writes picked while an urgent read waited. Urgent
+       PRE up to 18 cycles after the device rules allowed it, occupancy
+       28.9% against 26.7%
+   * - ``urgent_preempt_refresh``
+     - Fail, 25 writes set an urgent RD
+     - Pass, 28 reads inside a refresh, 4 writes under the bank group
+       tolerance
+   * - ``urgent_preempt_load`` seeds 1 and 2
+     - Fail, 48 and 37 writes set an urgent RD. Occupancy 19.1% and 19.4%
+     - Pass, 2 and 8 writes under the bank group tolerance, occupancy 21.4%
+       and 22.2%
+
+In a first run on the design branch, with P taken as the entry + 2, 1 to 54
+writes per test were picked in the bundle after P and set the RD 1 to 2
+cycles after the bundle the other rules allowed. In the cases shown, the
+read's own ACT came in that bundle or the next. In the one traced, its bank
+was ready a bundle earlier, so the read reached the scheduler no earlier
+than the entry + 3. P was moved there, and these writes now fall under the
+tolerance of a write in the bundle of P. If the first pick is the entry +
+2, they break the rule. The PRE and ACT of an urgent read lag the device
+rules by at most 2 cycles in every test except ``urgent_preempt_aged``.

@@ -81,7 +81,7 @@ Every figure below comes from the target named beside it.
 | RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.3% of branches over 110 tests, every plan cover point hit, on the RTL before the module splits | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +3.9 ps, 0 failing endpoints, 1,168,211 cells, 149,031 um2, on the RTL before the module splits (see known issues) | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (276.5 ps in `opd_dfi_cmd`) | +3.9 ps, against +382.6 ps for the worst path inside one unit (see known issues) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D03 are killed too | `make ci` (mutant step) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D04 are killed too, each run alone | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes, with the other six cores loaded (verification section 18.4) | `make ci` |
 | `.ci/run` wall time on 8 cores | about half an hour | not measured on an idle machine, about 39 minutes estimated from the CPU time of the parts | `make ci` |
@@ -92,7 +92,7 @@ Every figure below comes from the target named beside it.
 
 Each line below is a failing test, a missed target or a weakness, with its
 reason. Failing tests are listed in `dv/tests/cases/known_issues.list`, so
-they run and report without failing the suite. None is listed now.
+they run and report without failing the suite.
 
 - Under the `urgent_bound` load the data bus is 19.0% to 19.8% busy against
   42.4% to 43.9% for the writes alone, because any queued urgent read stops a
@@ -117,10 +117,17 @@ they run and report without failing the suite. None is listed now.
 - The whole `opd_top` netlist is never simulated, only each unit netlist in
   place of its RTL, because the whole netlist does not fit in memory. The
   command queue netlist is checked at 16 entries per queue.
-- The per-read failure check of `urgent_promote` has not been shown to fire
-  on a tightened bound.
-- `irq_counters` turns the urgent classes off across its alerts, so its
-  reads are not checked against the recovery term of the urgent bound.
+- `irq_counters` fails. It now keeps its urgent classes on across its
+  alerts, and its 14 urgent reads within the recovery term of an alert all
+  met their bound (at most 177 cycles against 231). Three urgent reads of
+  the alert traffic that completed before the first alert took 140 to 148
+  cycles from entry against bounds of 132 to 136. Their cause has not been
+  traced. That traffic also carries urgent writes of port 2 and puts 512
+  lines into four rows of every bank.
+- `urgent_preempt_aged`, `urgent_preempt_refresh` and both seeds of
+  `urgent_preempt_load` fail on this design, because they check the urgent
+  preemption rule that it does not have. Writes picked after an urgent
+  read's first command still delay its RD by 2 to 4 cycles.
 - `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
   carries no assertions.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
