@@ -2025,16 +2025,14 @@ The results of the last run are listed below.
        apart (interval 1500), request low in the cycle the acknowledge fell,
        no command or data enable while an update was open
    * - ``irq_counters``
-     - Fail (known issue)
-     - ``ECC_CE_CNT`` 12 for 12 corrected words in six lines, ``ECC_UE_CNT``
-       3 for 3 uncorrectable words, ``EVT6`` 24 for 24 partial writes, 105
-       forwards plus 2990 demand reads for 3095 read lines, ``EVT7`` 1922 for
-       1922 reads of the urgent port, ``ALERT_CNT`` 2 for 2 alerts. In the
-       alert traffic, 14 urgent reads within the recovery term of an alert
-       took at most 177 cycles from entry (bound 231 there, least margin 54).
-       Of the 126 other urgent reads of that traffic, 3 exceeded their bound
-       (140 to 148 cycles against 132 to 136), all completed before the
-       first alert
+     - Pass
+     - ``ECC_CE_CNT`` 12 for 12 corrected words, ``ECC_UE_CNT`` 3 for 3
+       uncorrectable words, ``EVT6`` 24 for 24 partial writes, 101 forwards
+       plus 3045 demand reads for 3146 read lines, ``EVT7`` 1959 for 1959
+       reads of the urgent port, ``ALERT_CNT`` 2 for 2 alerts. In the alert
+       traffic, 17 urgent reads within the recovery term of an alert took at
+       most 196 cycles from entry (bound 239 there, least margin 35), and
+       the 166 others at most 101 cycles (least margin 43)
    * - ``dfi_lp``
      - Pass
      - 12 low-power requests for 12 self-refresh entries of both ranks, no
@@ -2057,11 +2055,14 @@ term for each alert sample from D_A cycles before its entry to its last R
 beat. The term is taken at the programmed ``ALERT.window`` of 8 (95
 cycles). The reads of the fatal phase are held to the same bound, one term
 per failed recovery, and the reads still open at the stop are dropped
-unchecked. The three reads over their bound in the alert traffic
-have not been traced. That traffic differs from the earlier phase of the
-test in two ways: port 2 also writes, so urgent writes compete with the
-urgent reads, and every port reads and writes the 512 lines that fall into
-four rows of each bank.
+unchecked. That traffic differs from the earlier phase of the test in two
+ways: port 2 also writes, so urgent writes compete with the urgent reads,
+and every port reads and writes the 512 lines that fall into four rows of
+each bank. On the RTL before the registered maintenance hold and the lend
+change of the read queue, three urgent reads of the alert traffic that
+completed before the first alert took 140 to 148 cycles against bounds of
+132 to 136, and the test failed. That excess was not traced, so the pass on
+the current RTL may come from changed traffic timing rather than a fix.
 
 Each main check was shown to fire once, in a copy of the testbench with a
 wrong expectation: the regulator limit at twice the rate, an MRS value off
