@@ -2460,11 +2460,13 @@ table below with the last step they reached.
      - Not run on the current constraint file, because its RTL was being
        changed.
    * - ``opd_port_arb``
-     - none
-     - Not run yet on the current constraint file. In the earlier run
-       placement and CTS met setup, and hold needed 81 buffers. The router
-       reached 20% of its first pass in 16 minutes at 6.7 GB, still
-       growing, and was stopped to protect the shared machine.
+     - detailed routing
+     - On commit 8a48e65 (4,210 cells after synthesis), CTS met setup and
+       needed no hold repair, and after global routing the worst slack was
+       92.9 ps for setup (645.1 ps at floorplan) and 22.1 ps for hold. The
+       detailed router left 2,549 violations after its first pass and 1,366
+       at 60% of the second, after 27 minutes at up to 11.1 GB, and was
+       stopped so that ``opd_wr_path`` could run in the time left.
    * - ``opd_alert_replay``
      - none
      - Not run on the current constraint file, because the RTL of its
