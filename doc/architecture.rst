@@ -2316,11 +2316,13 @@ corner of the core, 2 um apart, and global routing overflowed in front of
 their pin edges, where the data inputs from the die edge meet the macros.
 The script sets the macros in rows across the core, each at the east end of
 its own slot with a channel of at least 15 um in front of its pins. These
-units also run CTS with one macro per leaf buffer
-(``-macro_clustering_size 1``) and place their pins on M4 to M7. With up to
-four macros on one leaf, the clock wire from the leaf buffer to a ``wclk``
-pin of ``opd_wr_path`` took 369 ps after global routing (94.5 ps with
-placement parasitics) and broke hold at BC by -233.5 ps. Global routing of
+units also place their pins on M4 to M7, and run CTS with a leaf buffer for
+each macro, which drives its ``wclk`` and ``rclk`` pins only
+(``-macro_clustering_size 2`` within 10 um). With up to four macros on one
+leaf, the clock wire from the leaf buffer to a ``wclk`` pin of
+``opd_wr_path`` took 369 ps after global routing (94.5 ps with placement
+parasitics) and broke hold at BC by -233.5 ps. A cluster size of 1 crashes
+CTS (signal 11 while the clock nets are written). Global routing of
 ``opd_wr_path`` still runs with ``-allow_congestion``, so that any overflow
 left is counted by the detailed router. A lower layer adjustment was not an
 option, because the platform sets it at floorplan time and
@@ -2473,46 +2475,53 @@ table below with the last step they reached.
        reopen part was being changed. In the earlier run, on older RTL, CTS
        met setup and repaired hold with 4,119 buffers.
    * - ``opd_regs``
-     - none
-     - Not run yet on the current constraint file. In the earlier run CTS
-       met setup and repaired hold with 2,935 buffers, and routing was
+     - global placement
+     - Stopped in global placement after 5 minutes on commit 8037248, so
+       that ``opd_wr_path`` could run in the time left. In the earlier run
+       CTS met setup and repaired hold with 2,935 buffers, and routing was
        stopped with the run in its first pass.
    * - ``opd_bank_timing``
      - none
-     - Not run yet on the current constraint file. In the earlier run CTS
-       met setup and repaired hold with 2,948 buffers, and the kernel
-       stopped the router at 9.6 GB in its third pass while ``make ci`` ran
-       on the same machine.
+     - Not run on the current constraint file in the time of the session.
+       In the earlier run CTS met setup and repaired hold with 2,948
+       buffers, and the kernel stopped the router at 9.6 GB in its third
+       pass while ``make ci`` ran on the same machine.
    * - ``opd_wr_path``
-     - none
-     - Not run yet with the macro rows. On the previous constraint file, on
-       the RTL of commit 06dcc35 (24,823 cells), CTS met setup and repaired
-       hold with 7,418 buffers. After global routing, hold repair met
-       -233.5 ps at BC on the address and data pins of the write buffer
-       macro ``u_wdb/g_macro.g_row[0].g_col[3]`` and stopped at -187.7 ps
-       after 785 buffers, and the incremental global route after it failed
-       with GRT-0232 (congestion too high). The floorplan WNS was 1505.9
-       ps.
+     - detailed routing
+     - On commit 058cbd6, with the macros in one row and placement from the
+       same settings on commit 8037248 (24,823 cells after synthesis), CTS
+       met setup and repaired hold with 154 buffers. Global routing ended
+       with no overflow on any layer, and hold repair after it added 13
+       buffers. After global routing the worst slack was 792.8 ps for setup
+       (1505.9 ps at floorplan) and 20.0 ps for hold. The detailed router
+       reached 80% of its first pass in 19 minutes with 2,854 violations so
+       far, and was stopped at 16.1 GB, when 1 GB of the shared machine was
+       left. On the previous constraint file, with the macros packed by the
+       macro placer, CTS repaired hold with 7,418 buffers, and after global
+       routing hold repair met -233.5 ps at BC on the write buffer macro
+       ``u_wdb/g_macro.g_row[0].g_col[3]``, and the incremental global
+       route failed with GRT-0232 (congestion too high).
    * - ``opd_rd_path``
      - none
-     - Not run yet on the current constraint file. In the earlier run hold
+     - Not run on the current constraint file in the time of the session.
+       In the earlier run, with the macros packed by the macro placer, hold
        repair stopped at the buffer share of 20% with -350.7 ps at BC after
        10,004 buffers, worst on the write-data pins of the macros of
        ``u_hold_buf`` (-441.6 ps).
    * - ``opd_axi_rd_split``
      - none
-     - Not run yet on the current RTL, in which the read offer is
-       registered. In the earlier run setup failed at WC on ``rd_line_o``
-       (-123.0 ps on 16 endpoints after CTS repair), on a path from the
-       read pointer of the normal FIFO (``u_normal_fifo.rptr_q``) through
-       about 45 gates to the port.
+     - Not run in the time of the session, so the registered read offer has
+       not been laid out. In the earlier run, before it was registered,
+       setup failed at WC on ``rd_line_o`` (-123.0 ps on 16 endpoints after
+       CTS repair), on a path from the read pointer of the normal FIFO
+       (``u_normal_fifo.rptr_q``) through about 45 gates to the port.
    * - ``opd_axi_wr_split``
      - none
-     - Not run yet on the current constraint file. The earlier run did not
-       finish its floorplan in the time of the run.
+     - Not run in the time of the session. The earlier run did not finish
+       its floorplan in the time of that run.
    * - ``opd_rob``
      - none
-     - Not run yet.
+     - Not run in the time of the session.
    * - ``opd_rd_queue``, ``opd_wr_queue``, ``opd_scheduler``
      - none
      - Not run on the current constraint file, because their RTL was being
