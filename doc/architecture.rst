@@ -2223,7 +2223,7 @@ size, before placement.
    * - ``opd_port_arb``
      - 4,323
      - full size
-     - 4,340
+     - 4,210
      - 2.5
    * - ``opd_alert_replay``
      - 17,033
@@ -2253,7 +2253,7 @@ size, before placement.
    * - ``opd_axi_rd_split``
      - 25,422
      - full size
-     - 24,690
+     - 28,526
      - 20
    * - ``opd_axi_wr_split``
      - 23,664
@@ -2509,12 +2509,14 @@ table below with the last step they reached.
        10,004 buffers, worst on the write-data pins of the macros of
        ``u_hold_buf`` (-441.6 ps).
    * - ``opd_axi_rd_split``
-     - none
-     - Not run in the time of the session, so the registered read offer has
-       not been laid out. In the earlier run, before it was registered,
-       setup failed at WC on ``rd_line_o`` (-123.0 ps on 16 endpoints after
-       CTS repair), on a path from the read pointer of the normal FIFO
-       (``u_normal_fifo.rptr_q``) through about 45 gates to the port.
+     - floorplan
+     - On commit e1da412, with the read offer registered, synthesis gave
+       28,526 cells and the floorplan a worst setup slack of 652.7 ps. The
+       worst path to ``rd_line_o`` now starts at the port ``qos_i`` and has
+       733.6 ps of slack at WC, so the path from the read pointer of the
+       normal FIFO (``u_normal_fifo.rptr_q``), which failed by -123.0 ps
+       after CTS in the earlier run, no longer limits it. Placement and
+       routing were not run in the time of the session.
    * - ``opd_axi_wr_split``
      - none
      - Not run in the time of the session. The earlier run did not finish
