@@ -2476,7 +2476,7 @@ table below with the last step they reached.
        met setup and repaired hold with 4,119 buffers.
    * - ``opd_regs``
      - global placement
-     - Stopped in global placement after 5 minutes on commit 8037248, so
+     - Stopped in global placement after 5 minutes on commit 16087d9, so
        that ``opd_wr_path`` could run in the time left. In the earlier run
        CTS met setup and repaired hold with 2,935 buffers, and routing was
        stopped with the run in its first pass.
