@@ -2265,8 +2265,8 @@ The constraints are listed in the table below. Every port other than
      - 2500
    * - Clock uncertainty
      - ``clk_i``
-     - 50
-     - 50
+     - 20 (hold)
+     - 50 (setup)
    * - Input delay
      - every input except ``clk_i``, ``rst_ni`` included
      - 150
@@ -2277,8 +2277,8 @@ The constraints are listed in the table below. Every port other than
      - 500
 
 The port delays count from the clock at the clock pin of one register of
-the block (the first that ``all_registers`` returns), not from the clock
-edge at ``clk_i``. The flops of the SoC that drive and sample the ports sit
+the block (the first flop of the block by instance name, never a macro
+clock pin), not from the clock edge at ``clk_i``. The flops of the SoC that drive and sample the ports sit
 on the same clock tree as the block's own, so their clock arrives with the
 insertion delay of that tree. Before CTS the reference pin has the ideal
 clock, and synthesis and placement time the ports as from the clock edge.
