@@ -2462,6 +2462,13 @@ copy whose table held D05 and M29 alone, with ``MUTANT_BASE`` and
 checks. Every row was killed and every reference test passed. Their results
 and the checks that stopped the tests are listed below.
 
+D02 was first run against ``ref_replay_sre_2x`` seed 1. Once SRE waits for
+a debt that is no longer negative after a lost SRE, that seed no longer
+reaches an SRE after a replayed REF, and ``make ci`` found D02 surviving it.
+The row now names ``alert_ref_sre_2x`` seed 1, the test built for an SRE
+after a replayed REF. Run alone there from a build of the current design,
+it was killed (build 41 s, test 4 s) by the check in the table.
+
 .. list-table::
    :header-rows: 1
 
