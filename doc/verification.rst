@@ -579,7 +579,7 @@ at the end (``COVER`` lines).
    * - Forward, RMW read, urgent CAS (``EVT5`` to ``EVT7``)
      - ``rand_*``, ``r4_fwd_stream``, ``urgent_bound``
    * - Every outcome of the same-line race
-     - ``same_line_race``
+     - ``same_line_race`` (seed 4 for a full write then a partial one)
 
 7. Running the tests
 ====================
