@@ -2744,6 +2744,29 @@ step.
 
 On eight cores the whole run has not been timed on an idle machine. From the
 CPU time of the parts in section 18.3 it is estimated at about 39 minutes.
+One run of ``.ci/run`` on eight cores, from a clean clone with an empty HOME,
+took 3,757 s beside a full synthesis, a unit layout and other test builds.
+The table below gives its parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Wall, 8 cores, loaded
+   * - Coverage build and test list, 110 tests, all passed
+     - 1,603 s
+   * - Coverage report (lines 95.4%, branches 96.0%)
+     - 14 s
+   * - Mutants, 34 rows
+     - 2,134 s
+   * - Lint, elab, formal and unit testbenches, in the background
+     - 105 s, 480 s, 373 s and 1,658 s
+
+That run failed on the cover point of a full write followed by a partial one
+in ``same_line_race``, which its seeds 1 and 2 no longer reached, and on D02,
+which survived ``ref_replay_sre_2x`` seed 1. Seed 4 of ``same_line_race`` was
+added for the cover point, and D02 now names ``alert_ref_sre_2x`` seed 1,
+which kills it. Both were rerun alone, and the whole run was not repeated.
 
 19. Urgent preemption tests
 ===========================

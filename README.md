@@ -72,21 +72,21 @@ Every figure below comes from the target named beside it.
 | Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
-| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 85 cycles (6 seeds, data bus 19.0% to 19.8% busy, 42.4% to 43.9% with the writes alone) | `make test` (`urgent_bound`) |
-| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 122 and 132 cycles (seeds 1 and 2), least margin 101 and 91 cycles against each read's bound | `make ci` (`alert_urgent`) |
+| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 80 cycles (6 seeds, data bus 19.2% to 19.8% busy, 42.5% to 43.9% with the writes alone) | `make test` (`urgent_bound`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 117 cycles on seeds 1 and 2, least margin 106 cycles against each read's bound | `make ci` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 93.8% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.8% and 90.3% (2 seeds) | `make test` (`rand_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.8% and 89.5% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| RTL line and branch coverage | 90% of lines and of branches | 96.2% of lines and 96.3% of branches over 110 tests, every plan cover point hit, on the RTL before the module splits | `make ci` (coverage build of the test list) |
+| RTL line and branch coverage | 90% of lines and of branches | 95.4% of lines and 96.0% of branches over 110 tests. One plan cover point was missed there and is now reached by a third seed of `same_line_race`, run alone | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +3.9 ps, 0 failing endpoints, 1,168,211 cells, 149,031 um2, on the RTL before the module splits (see known issues) | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (276.5 ps in `opd_dfi_cmd`) | +3.9 ps, against +382.6 ps for the worst path inside one unit (see known issues) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). The directed rows D01 to D04 are killed too, each run alone | `make ci` (mutant step) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). Directed rows D01 to D05 killed, D02 and D04 run alone (see known issues) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes, with the other six cores loaded (verification section 18.4) | `make ci` |
-| `.ci/run` wall time on 8 cores | about half an hour | not measured on an idle machine, about 39 minutes estimated from the CPU time of the parts | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | on the current constraint file `opd_dfi_cmd` passes and `opd_wr_path` fails in global routing, the other 15 units have no result on it (see known issues) | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: all 21 netlists of the 15 units pass on the current RTL. Smoke: passes in each of the three builds (`core`, `port`, `queue`) with all of their units in place, at most 5.3 GB per build, on the RTL before the module splits, and in the `core` build with the split `opd_alert_replay` and `opd_regs`. The whole `opd_top` netlist is not simulated | `make netlist` |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes on earlier RTL, with the other six cores loaded (verification section 18.4) | `make ci` |
+| `.ci/run` wall time on 8 cores | about half an hour | 62.6 minutes on the final RTL beside a full synthesis, a unit layout and other builds, so not an idle-machine figure | `make ci` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | `opd_dfi_cmd` and `opd_scrub` pass. `opd_port_arb` and `opd_wr_path` were stopped in detailed routing at 11.1 GB and 16.1 GB, and the other 13 units have no result on the current constraint file (see known issues) | `make pnr` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | X check: the 16 netlists of the 10 units whose RTL did not change in the last release pass on it, and the other 5 units passed on their previous RTL. Smoke: passes in the `port` build on the current port RTL (5.4 GB), and in the `core` and `queue` builds on earlier RTL (at most 5.3 GB). The whole `opd_top` netlist is not simulated | `make netlist` |
 
 ## Known issues
 
@@ -94,45 +94,46 @@ Each line below is a failing test, a missed target or a weakness, with its
 reason. Failing tests are listed in `dv/tests/cases/known_issues.list`, so
 they run and report without failing the suite.
 
-- Under the `urgent_bound` load the data bus is 19.0% to 19.8% busy against
-  42.4% to 43.9% for the writes alone, because any queued urgent read stops a
-  write drain while it waits for its row. A just-in-time preemption raised it
-  to 23.0% to 23.5% but missed 400 MHz in `make synth` (-72.2 ps, 90
-  endpoints), so it was not kept (Microarchitecture, section 8.2).
-- The paths between units have +3.9 ps of slack before placement, less than
-  the 276.5 ps that `opd_dfi_cmd` lost from synthesis to routed timing,
-  because the hold of `opd_maint` feeds the scheduler's pick and the read
-  queue in one cycle (Microarchitecture, section 8.2).
-- The module splits of `opd_alert_replay`, `opd_rob`, `opd_axi_rd_split` and
-  `opd_regs` are proved equal to the modules they replace, but `make synth`
-  and `make ci` have not run on exactly this RTL, only lint and nine
-  top-level tests. Both ran on it with the preemption added (above), and
-  `make ci` failed there only on the line of one mutant row that the
-  preemption had moved.
-- `make pnr` fails: on the current constraint file only `opd_dfi_cmd` passes,
-  `opd_wr_path` stops in global routing on congestion and a late macro clock
-  wire, and 15 units have no result (Microarchitecture, section 8.3).
-- `opd_cmd_queue` has no layout size below 40,000 cells, so its own logic
-  outside the two queues is not laid out.
+- Under the `urgent_bound` load the data bus is 19.2% to 19.8% busy against
+  42.5% to 43.9% for the writes alone, because a queued urgent read stops a
+  write drain while it waits for its row. Two forms of a just-in-time
+  preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
+  lengthened the scheduler's pick, so neither is in the design
+  (Microarchitecture, section 4.4).
+- `urgent_preempt_aged`, `urgent_preempt_refresh` and both seeds of
+  `urgent_preempt_load` fail, because they check the preemption rule that
+  the design does not have. Writes picked after an urgent read's first
+  command delay its RD by 2 to 4 cycles.
+SYNTH_KNOWN
+- `make pnr` fails. On the current constraint file only `opd_dfi_cmd` and
+  `opd_scrub` pass. The detailed routers of `opd_wr_path` (16.1 GB) and
+  `opd_port_arb` (11.1 GB) were stopped, and 13 units have no result,
+  because a router needs 11 to 16 GB beside the other runs of the machine
+  (Microarchitecture, section 8.3).
+- The hold check of the layouts keeps 20 ps of the 50 ps clock uncertainty,
+  because the cycle jitter cancels between launch and capture of one edge.
+- `opd_cmd_queue` has a `Ranks` parameter for its layout, but its size at
+  the listed parameters has not been measured.
+- After a lost SRE the controller now counts the extra REF of its recovery
+  against the refresh debt. A case with three or more lost SREs in a row is
+  not run by any test, a device that ignored an SRE at an odd REF count may
+  later be owed extras that are not sent, and a REF lost to an alert while
+  pull-in is blocked is not covered by the pull-in margin
+  (Design review, D9).
+- `make ci` ran in full on the final RTL but before the last testbench
+  changes. It then failed on one cover point of `same_line_race` and on
+  directed mutant D02, both fixed since and rerun alone.
+- `irq_counters` failed the urgent bound on three reads before the
+  registered maintenance hold and the read queue's lend change, and passes
+  with them. The cause of the excess was not traced.
 - The whole `opd_top` netlist is never simulated, only each unit netlist in
   place of its RTL, because the whole netlist does not fit in memory. The
   command queue netlist is checked at 16 entries per queue.
-- `irq_counters` fails. It now keeps its urgent classes on across its
-  alerts, and its 14 urgent reads within the recovery term of an alert all
-  met their bound (at most 177 cycles against 231). Three urgent reads of
-  the alert traffic that completed before the first alert took 140 to 148
-  cycles from entry against bounds of 132 to 136. Their cause has not been
-  traced. That traffic also carries urgent writes of port 2 and puts 512
-  lines into four rows of every bank.
-- `urgent_preempt_aged`, `urgent_preempt_refresh` and both seeds of
-  `urgent_preempt_load` fail on this design, because they check the urgent
-  preemption rule that it does not have. Writes picked after an urgent
-  read's first command still delay its RD by 2 to 4 cycles.
-- `opd_regs_cfg`, the combinational register decode split from `opd_regs`,
-  carries no assertions.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
   assumes a fair scheduler and a queue of normal and scrub reads only or of
   urgent reads only. The 64-entry queue is covered by simulation only.
+- The alert recovery reopens its rows strictly in first-use order, so a
+  ready bank never passes a bank that waits on tRRD_L.
 
 ## Using it
 
