@@ -2904,9 +2904,10 @@ length of a run.
 19.3 Results
 ------------
 
-The tests were run on this design, which has no preemption rule, and on the
-RTL of the design branch that adds it, built into this testbench through
-``RTL_LIST``. The results are listed in the table below. On this design a
+The tests were run on this design, which has no preemption rule, and on
+RTL with the second form of the rule (Microarchitecture, section 4.4), which
+was built into this testbench through ``RTL_LIST`` and is not in the
+design. The results are listed in the table below. On this design a
 write picked in the bundle after the urgent read's first own command still
 sets its RD, 2 to 4 cycles late. The rule forbids such writes, so the four tests
 that fail on it are listed in ``dv/tests/cases/known_issues.list``.
@@ -2916,7 +2917,7 @@ that fail on it are listed in ``dv/tests/cases/known_issues.list``.
 
    * - Test
      - This design
-     - Design branch
+     - With the rule
    * - ``urgent_preempt_row``
      - Pass, 32 reads, RD never after the allowed bundle
      - Pass, 32 reads, RD never after the allowed bundle
@@ -2939,7 +2940,7 @@ that fail on it are listed in ``dv/tests/cases/known_issues.list``.
      - Pass, 2 and 8 writes under the bank group tolerance, occupancy 21.4%
        and 22.2%
 
-In a first run on the design branch, with P taken as the entry + 2, 1 to 54
+In a first run with the rule, with P taken as the entry + 2, 1 to 54
 writes per test were picked in the bundle after P and set the RD 1 to 2
 cycles after the bundle the other rules allowed. In the cases shown, the
 read's own ACT came in that bundle or the next. In the one traced, its bank
