@@ -2315,62 +2315,80 @@ apart the router met a metal spacing violation between the ``clk_i`` and
 -----------------------
 
 The full design is synthesized and timed at the slow corner by
-``make synth``, with ideal clocks and wires. Two runs are given in the table
+``make synth``, with ideal clocks and wires. The runs are given in the table
 below. The first is of the RTL before the module splits of section 2. The
-second added the splits, a just-in-time urgent preemption in the scheduler
-and a narrower candidate select in the queues. The preemption and the select
-were taken back out because of its result, so the current RTL is the first
-with the splits, which are proved equal to the modules they replace and have
-not been synthesized alone.
+second is of the RTL with the splits and before the registered maintenance
+hold, and its timing report stopped after the worst slack because the
+kernel ended it for memory while a unit layout ran beside it. The third is
+of the current RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
      - Before the splits
-     - With the splits, the preemption and the select
+     - With the splits
+     - Current RTL
    * - Cells
      - 1,168,211
-     - 1,157,768
+     - not reported
+     - 1,152,289
    * - Cell area
      - 149,031 um2
-     - 147,087 um2
+     - not reported
+     - 146,142 um2
    * - Command queue, cells and area
      - 525,818 and 60,300 um2
-     - 506,347 and 57,618 um2
+     - not reported
+     - 504,226 and 56,772 um2
    * - Worst setup slack, WC
      - +3.9 ps
-     - -72.2 ps
+     - -43.2 ps (TNS -1,016 ps)
+     - +7.5 ps
    * - Failing endpoints, WC
      - 0
-     - 90 (58 in the command queue, 32 in the timing checker)
+     - not reported
+     - 0
    * - Worst slack of a path inside one unit
      - +382.6 ps
-     - +298.1 ps
+     - not reported
+     - above +400 ps
    * - Worst slack of a path between two units
      - +3.9 ps
-     - -72.2 ps
+     - not reported
+     - +7.5 ps
 
 The unit layouts time each unit against the port budgets of the SDC, so a
 path from a register of one unit to a register of another is timed only
 here. ``make synth`` therefore sorts the worst four paths of every endpoint
 within 400 ps of the clock into paths inside one unit and paths between two
 units, and leaves out paths from or to a port of ``opd_top``. A path between
-units that is not among the four worst of its endpoint is not counted.
-Nearly every path within 400 ps of the clock crosses a unit boundary. The
-worst start at the state of a rank sequencer in ``opd_maint``, pass through
-the hold decode, the mode decision and the CAS pick of ``opd_scheduler``, and
-end in the lend logic of the read queue (``rar_lend_idx_q``) or in the
-timing checker. The preemption added to the CAS key and the select changed
-the read queue on exactly these paths.
+units that is not among the four worst of its endpoint is not counted, and
+a path that leaves a unit and returns to it, such as queue to scheduler to
+queue, counts as inside that unit.
 
-These paths need the slack that a unit loses from synthesis to routed
-timing, 276.5 ps in ``opd_dfi_cmd`` (section 8.3), and they have 3.9 ps.
-Maintenance now raises its hold a cycle ahead of its first command, and the
-scheduler blocks ranks with the hold registered (sections 4.7 and 5.5), so
-these paths start at a register of the scheduler. The figures in the table
-above were measured before that change, and ``make synth`` has not been run
-on it.
+Before the current RTL, the worst paths started at the state of a rank
+sequencer in ``opd_maint``, passed through the hold decode, the mode
+decision and the CAS pick of ``opd_scheduler``, and ended in the lend logic
+of the read queue (``rar_lend_idx_q``). Two changes took both ends off that
+path. Maintenance raises its hold a cycle ahead of its first command, and
+the scheduler blocks ranks with the hold registered (sections 4.7 and 5.5).
+The read queue names the older read of a lend from registers alone and
+drops the lend at its use when that read has been picked, so ``ctl_i`` no
+longer reaches the lend search (section 7.5).
+
+On the current RTL no path from ``opd_maint`` is within 400 ps of the clock,
+and no path inside one unit is. The worst paths between units now start at
+the configuration words of ``opd_regs`` (``word_q``) and run through the
+read split of a port and the port arbiter into the candidate registers of
+the read queue, with +7.5 ps. The next unit pairs are ``opd_alert_replay``
+to the timing checker (+136.5 ps) and to the command queue (+230.9 ps),
+``opd_scheduler`` to the timing checker (+254.2 ps) and ``opd_rd_path`` to
+the reorder buffers (+265.8 ps). These paths need the slack that a unit
+loses from synthesis to routed timing, 277.8 ps in ``opd_dfi_cmd``
+(section 8.3), and none of them has it. No constraint relaxes the paths from
+the configuration words, and none of these paths is registered at its unit
+boundary.
 
 8.3 Layout
 ----------

@@ -79,8 +79,8 @@ Every figure below comes from the target named beside it.
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | RTL line and branch coverage | 90% of lines and of branches | 95.4% of lines and 96.0% of branches over 110 tests. One plan cover point was missed there and is now reached by a third seed of `same_line_race`, run alone | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +3.9 ps, 0 failing endpoints, 1,168,211 cells, 149,031 um2, on the RTL before the module splits (see known issues) | `make synth` |
-| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (276.5 ps in `opd_dfi_cmd`) | +3.9 ps, against +382.6 ps for the worst path inside one unit (see known issues) | `make synth` |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +7.5 ps, 0 failing endpoints, 1,152,289 cells, 146,142 um2 | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | +7.5 ps, from the configuration words of `opd_regs` into the read queue, and every path inside one unit above +400 ps (see known issues) | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 30 drawn rows: 26 killed, 2 proved equivalent (M19, M28), 2 waived (M14, M21). Directed rows D01 to D05 killed, D02 and D04 run alone (see known issues) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 73.7 minutes on earlier RTL, with the other six cores loaded (verification section 18.4) | `make ci` |
@@ -104,7 +104,12 @@ they run and report without failing the suite.
   `urgent_preempt_load` fail, because they check the preemption rule that
   the design does not have. Writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles.
-SYNTH_KNOWN
+- The paths between units have +7.5 ps of slack before placement, less
+  than the 277.8 ps that `opd_dfi_cmd` lost from synthesis to routed
+  timing. The paths from `opd_maint` are off the pick now, and the worst
+  start at the configuration words of `opd_regs` and pass a port and the
+  arbiter into the read queue, with no constraint or register to relax
+  them (Microarchitecture, section 8.2).
 - `make pnr` fails. On the current constraint file only `opd_dfi_cmd` and
   `opd_scrub` pass. The detailed routers of `opd_wr_path` (16.1 GB) and
   `opd_port_arb` (11.1 GB) were stopped, and 13 units have no result,
