@@ -2527,8 +2527,9 @@ The sizes below are fixed in ``opd_pkg``.
      - Lines a burst must hold filled before it starts on R while lines of
        it are still unsplit, lowered at a reduced ``RobEntries`` (section 7.4)
 
-A burst is outstanding from its AR handshake to its last R beat, and an ID
-is outstanding while it has an outstanding burst. A burst does not enter the
+A burst is outstanding from its AR handshake until its last beat enters the
+R output register, which holds two beats, and an ID is outstanding while it
+has an outstanding burst. A burst does not enter the
 tables while it would need a burst entry or an ID entry that is not free, and
 a normal burst does not take the reserved entries. It then waits in the port
 input register and ARREADY is low, so AR is backpressured and no burst is
@@ -2630,7 +2631,8 @@ a burst that may not take an entry yet waits in the input register. ARREADY
 is high while the input register is empty or moves into the tables in that
 cycle, so it never depends on the AR payload.
 
-A burst that sends its last R beat is freed. Its ID entry then takes
+A burst whose last beat enters the R output register is freed. Its ID
+entry then takes
 ``next`` as ``r_head``, or is freed when ``has_next`` is clear, and
 ``urgent_cnt`` counts down for an urgent burst. A burst that finishes its
 split moves ``split_head`` to ``next`` in the same way. A DECERR burst holds

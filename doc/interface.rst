@@ -89,8 +89,9 @@ urgent burst are contiguous. This interleave is disabled per port by
 order, which keeps the per-ID order. Read data of a narrow beat is returned as
 the aligned 32-byte half of the line that holds the beat address.
 
-A read burst is outstanding from its AR handshake to its last R beat, and a
-read ID while it has an outstanding burst. The limits per port are given in
+A read burst is outstanding from its AR handshake until its last beat enters
+the R output register, which holds two beats, and a read ID is outstanding
+while it has an outstanding burst. The limits per port are given in
 the table below. A read of a class takes a burst, a new ID or a reorder-buffer
 line only while fewer than its limit are in use, and a read whose ID is
 already outstanding needs no new ID. Part of each resource is thereby kept
@@ -117,9 +118,10 @@ read that would make an eighth normal ID waits, also when its ID is held only
 by urgent reads.
 
 A read whose burst or ID would exceed its limit is accepted and waits inside
-the port, and ARREADY stays low until an outstanding burst completes. No
-burst is dropped. This admission wait ends when an outstanding read of the
-port completes, and it is not part of the completion bounds (section 6.4).
+the port, and ARREADY stays low until the last beat of an outstanding burst
+of the port enters the R output register. No burst is dropped. This
+admission wait is not part of the completion bounds, which are counted to
+the last R beat (section 6.4).
 Note that an urgent read behind a waiting normal read is not handshaken
 before that normal read enters the port, so the reserved entries do not help
 it. The master can avoid this by not issuing normal reads beyond the normal
