@@ -158,6 +158,12 @@ the timing checker and the alert history are sized by the 32 banks of two
 ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
+At a reduced size the normal read limits of a port are the sizes less the
+urgent reserves, with 7 normal IDs (12 bursts and 12 ROB lines per port and 8
+read queue entries in the testbench set), and the completion bounds and
+acceptance targets of the Oropendola-DMC Interface Specification are those
+of the default sizes.
+
 ``Ranks`` is a parameter of ``opd_scheduler`` alone and is not passed down
 from ``opd_top``. At ``Ranks`` 1 the candidates of the second rank are left
 out of the three picks and its 16 banks get no idle timer, so the page timer
@@ -2496,7 +2502,9 @@ oldest burst is complete. Every structure is held in flops and indexed
 directly. No step searches a RAM, and the only lookups by value are the
 8-entry ID compare at AR and the 64-entry lend compare in the read queue.
 
-The sizes below are fixed in ``opd_pkg``.
+The sizes below are defined in ``opd_pkg``. ``PortBursts`` and ``RobDepth``
+are the defaults of the ``ReadBursts`` and ``RobEntries`` parameters of
+section 2.1.
 
 .. list-table::
    :header-rows: 1

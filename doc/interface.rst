@@ -113,6 +113,11 @@ for urgent reads (section 6.1).
      - 28
      - 32
 
+These are the limits of the product sizes. A build with reduced queue and
+table sizes has smaller normal limits (Oropendola-DMC Microarchitecture,
+section 2.1), and the bounds of section 6.4 and the acceptance targets hold
+at the product sizes.
+
 An ID counts as a normal ID while it has an outstanding normal read. A normal
 read that would make an eighth normal ID waits, also when its ID is held only
 by urgent reads.
@@ -573,7 +578,8 @@ than ``tRFC`` before it so that it is still running then, adds ``tRFC`` in
 controller cycles. A request in either case is inside a refresh of its rank.
 A port admits at most 28 normal read lines at a time, so a longer normal
 burst enters the queue in groups of 28, and each group can meet the full
-bound of its class.
+bound of its class. The bounds in this section are those of the product
+sizes (section 2.2).
 
 A read waits for the older reads of its own ID on its port and for no read
 of another ID on R, with two exceptions. A normal burst on R is not interrupted by

@@ -73,7 +73,8 @@ The items below are built and run in the top-level tests.
 
 ## Measured results
 
-Every figure below comes from the target named beside it.
+Every figure below comes from the target named beside it. The targets are
+those of the default queue and table sizes (Microarchitecture, section 2.1).
 
 | Measure | Target | Result | Target of make |
 |---|---|---|---|
