@@ -1586,6 +1586,10 @@ has room, and a request that finds its queue full holds back every request
 behind it. The window has no arrival times, so a request can issue as soon as
 it enters.
 
+At a light load the ideal scheduler therefore plans from requests that the
+masters have not yet sent. The random-bandwidth target applies while the
+masters keep at least 32 line requests outstanding per port.
+
 10.3 Command choice
 -------------------
 
