@@ -391,7 +391,7 @@ The encodings below are driven with CS_n low for the target rank.
      - A10 low for ZQCS, high for ZQCL
 
 Power-down entry and exit and self-refresh exit are driven by CKE with a
-deselect. CKE changes are placed at the PRE and maintenance phase.
+deselect. These CKE changes are placed at the PRE and maintenance phase.
 
 5.2 Command phases
 ------------------
@@ -1201,7 +1201,8 @@ Software loads the configuration and then writes ``CTRL.init_start``. The
 controller raises ``dfi_init_start_o`` and holds it until
 ``dfi_init_complete_i`` is high. It then holds RESET_n low for
 ``INIT_WAIT.reset_low`` and CKE low for ``INIT_WAIT.cke_wait``, both counted
-in units of 16 controller cycles, and raises CKE of every configured rank. After
+in units of 16 controller cycles, and raises CKE of every configured rank on
+all four phases of one controller cycle. After
 tXPR it writes MR3, MR6, MR5, MR4, MR2, MR1 and MR0 in that order with the
 values of the ``MRk`` registers. Each mode register goes to rank 0 and then,
 when ``MAP.two_ranks`` is set, to rank 1. Consecutive MRS commands are tMRD
