@@ -1182,7 +1182,7 @@ hold DRAM clock cycles (nCK).
    * - 0x100 + 4n
      - ``EVT0`` to ``EVT7``
      - ``count`` 31:0 (read only, wrapping). n: 0 RD CAS, 1 WR CAS, 2 ACT,
-       3 PRE (including auto-precharge), 4 REF, 5 forward (a line taken from
+       3 PRE, PREA and auto-precharge, one each, 4 REF, 5 forward (a line taken from
        the write queue for a read or a partial write), 6 RMW read,
        7 urgent CAS. An urgent CAS is a RD CAS that returns to port
        ``QOS.urgent_port`` while ``QOS.urgent_port_en`` is set
