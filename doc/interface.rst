@@ -1074,7 +1074,13 @@ hold DRAM clock cycles (nCK).
      - L
    * - 0x078
      - ``ZQ``
-     - ``interval`` 23:0 = 0x04_0000, ``enable`` 31 = 1
+     - ``interval`` 23:0 = 0x04_0000, ``enable`` 31 = 1. Without urgent
+       requests a due ZQCS waits for the next REF of its rank or for the rank
+       to be quiet, so two ZQCS of a rank are at most
+       ``interval + N tREFI + tRFC + 64`` cycles apart, not counting time in
+       self-refresh, while ``REF.enable`` is set. tREFI and tRFC are those of
+       the refresh mode in controller cycles, and N is 16, 30 or 60 in 1x, 2x
+       or 4x mode. Section 6.4 gives the rule while urgent requests are queued
      - 
    * - 0x07C
      - ``PWR``
