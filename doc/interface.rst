@@ -1100,11 +1100,11 @@ hold DRAM clock cycles (nCK).
      - 
    * - 0x08C
      - ``SCRUB_START``
-     - ``line`` 29:0 = 0
+     - ``line`` 29:0 = 0, AXI line address A[35:6]
      - 
    * - 0x090
      - ``SCRUB_END``
-     - ``line`` 29:0 = 0x3FFF_FFFF
+     - ``line`` 29:0 = 0x3FFF_FFFF, AXI line address A[35:6]
      - 
    * - 0x094
      - ``FEAT``
