@@ -1510,8 +1510,10 @@ writeback, counts no corrected word, because it finds the errors that the
 scrub read has counted. An uncorrectable word in that read is reported as
 usual. A read lost in an alert does not count as the first.
 
-Every command issued in the ``ALERT.window`` cycles before the alert sample
-is treated as lost, whether or not a device executed it. Lost reads and
+The alert sample S is a cycle in which a phase of ``dfi_alert_n_i`` is low
+after a cycle in which every phase was high. With W the value of
+``ALERT.window``, every command on the DFI in cycles S + 2 - W to S + 2 is
+treated as lost, whether or not a device executed it. Lost reads and
 writes are sent again in their original order, so every read still returns
 the data given in section 6.2 and no write is applied twice from the AXI side.
 
