@@ -1168,7 +1168,9 @@ hold DRAM clock cycles (nCK).
      - Written at the end of each recovery: ``lost`` 5:0 (history records, one per
        bundle, marked lost), ``ranks`` 9:8 (ranks that received a command in the window),
        ``alerts`` 15:12 (alerts seen during the recovery), ``first`` 19:16
-       (first lost command: 1 RD, 2 WR, 3 ACT, 4 PRE, 5 PREA, 6 REF, 7 MRS,
+       (the CAS of the first lost bundle, else its ACT, else its PRE or
+       maintenance command, whatever their phases, coded 1 RD, 2 WR,
+       3 ACT, 4 PRE, 5 PREA, 6 REF, 7 MRS,
        8 ZQCS, 9 ZQCL, 10 PDE, 11 PDX, 12 SRE, 13 SRX) (read only)
      - 
    * - 0x0E8
