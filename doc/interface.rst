@@ -652,7 +652,10 @@ The bound of each class is given in the table below.
      - ``ceil(n / 32) (AGE.write + 1024) + 2 n``
 
 A normal read that follows older reads of its ID completes within its own
-bound or within ``2 n`` cycles after the last of them, whichever is later. An
+bound or within ``2 n`` cycles after the last of them, whichever is later.
+B responses return in AW order on a port, so a write completes within its
+own bound or within ``2 n`` cycles after the B of the previous write of its
+port, whichever is later. An
 urgent read with no older read of its port outstanding in the urgent class or
 with its ID, with R free when its line is in, and with at most three lines
 counted in L_U, completes within 128 cycles whatever the other IDs of its
