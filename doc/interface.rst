@@ -300,7 +300,8 @@ included section below.
 
 The line address ``a = A[35:6]`` is mapped to the DRAM address as listed
 below. ``two_ranks`` and ``row_sel`` come from the ``MAP`` register, and the
-row width is ``15 + row_sel`` bits.
+row width is ``15 + row_sel`` bits. ``row_sel`` 3 is reserved and acts as 2
+here and in the capacity below.
 
 .. list-table::
    :header-rows: 1
@@ -1037,7 +1038,8 @@ hold DRAM clock cycles (nCK).
      - L
    * - 0x048
      - ``MAP``
-     - ``two_ranks`` 0 = 0, ``row_sel`` 2:1 = 1, ``bank_hash`` 4 = 0
+     - ``two_ranks`` 0 = 0, ``row_sel`` 2:1 = 1, ``bank_hash`` 4 = 0.
+       ``row_sel`` 3 is reserved and acts as 2
      - L
    * - 0x04C
      - ``PAGE``
