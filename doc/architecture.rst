@@ -962,6 +962,56 @@ The arbiter grants a normal read only while ``rq_free`` exceeds the
 reservation of eight urgent entries, an urgent read while it is non-zero, and
 a write while ``wq_free`` is non-zero and ``wdb_stall`` is low.
 
+Each queue is granted in the same order. A waiting scrub request (``scrub``
+for the read queue, ``scrub_wr`` for the write queue) is granted first
+whenever the queue can take it, and a scrub read needs the room of a normal
+read. The port lines are picked by two round-robin pickers per queue, one
+over the urgent and one over the in-budget normal requests, each with its
+own pointer. A turn bit per queue (``rd_turn_q``, ``wr_turn_q``) chooses
+between the two picks. While it is clear the urgent pick wins. An urgent
+grant in a cycle in which a normal line could also have been granted sets
+the bit, and the next normal grant clears it, so the two classes alternate
+for as long as both wait. The class select depends only on the scrub grant,
+the two ``any`` flags and the turn bit, and the grant and index are an
+AND-OR of the two one-hot picks.
+
+The entry delays that follow are counted in cycles in which the line could
+enter, that is, cycles with room for its class and, for a normal line, with
+its port in budget. They are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Cycles in which it is passed over
+   * - Scrub read or scrub writeback
+     - None
+   * - Urgent line
+     - At most 7, plus one for each scrub request granted meanwhile
+   * - Normal line in budget
+     - At most 7, plus one for each scrub request granted meanwhile
+
+The pointer of a class reaches a waiting line after at most three grants to
+other ports of that class. While the line waits, at most one grant of the
+other class comes before each of these four grants of its own class, because
+the turn bit gives the next contested cycle to the normal class after an
+urgent grant and to the urgent class after a normal grant. This gives 3 + 4
+cycles. The scrubber offers at most one
+request at a time, and its next read needs the return of the one before.
+The count restarts when a line leaves its class or its budget, because the
+pointers can then pass it. Per-port counters behind the assertions
+``a_rd_urgent_wait``, ``a_rd_normal_wait``, ``a_wr_urgent_wait`` and
+``a_wr_normal_wait`` check the limit of 7, and ``a_scrub_first`` and
+``a_scrub_wr_first`` check the scrub grants.
+
+An urgent read line with k urgent lines granted ahead of it and room in the
+read queue enters at most 2k + 2 cycles after it is offered. Of these, k
+cycles go to those lines, up to k + 1 to normal lines that take their turns
+and one to a scrub read. The budget of the 128-cycle urgent bound in the
+Interface Specification, section 6.4, carries them. The 8 reserved read
+entries still exclude normal lines and scrub reads, so urgent lines take
+every entry of the reserve without a turn.
+
 ``opd_cmd_queue`` drives ``wq_ins_idx`` combinationally from its free vector.
 It is the write-queue entry, and WDB word, that the write offered in the same
 cycle will take. ``opd_wr_path`` writes the line there, ECC-encoded when all 64
@@ -1735,7 +1785,9 @@ The returned line decides the next step as the table below shows.
        ``opd_regs`` from the ECC event
 
 The scrub write is offered after the return and held until it is accepted.
-The next read is not issued before then.
+The next read is not issued before then. The arbiter grants the scrub read
+and the scrub write ahead of port lines whenever their queue has room
+(section 4.3).
 
 5.7 Limitations
 ---------------

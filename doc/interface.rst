@@ -671,6 +671,14 @@ An urgent line that then finds no free entry waits in its port until one
 frees, and the lines ahead of it are counted in L_U. Urgent writes, and the
 writes that a lent read lends its class to, are not counted in L_U.
 
+A waiting scrub read or scrub writeback enters its queue in the first cycle
+in which the queue can take it. Between the port lines of the two classes
+the arbiter takes turns whenever a line of each class waits, and it serves
+the ports of one class round robin. A waiting port line (a normal line only
+while its port is within budget) is therefore passed over in at most seven
+cycles in which its queue could take it, not counting the cycles that go to
+a scrub request.
+
 A port whose regulator is enabled (section 6.6) holds a normal line while
 its bucket holds less than one line, for as long as the programmed rate
 requires. The bound of a normal request of such a port is the bound of its
@@ -725,8 +733,9 @@ holds another row that the write slot has just written.
    * - Step
      - Cycles
    * - AR handshake to the first pick, behind a normal line that waits in
-       its port
-     - 4
+       its port, with a normal line of another port granted ahead of each
+       of the two lines and a scrub read granted first
+     - 7
    * - Write slot
      - 32
    * - Write recovery before PRE (``CWL + 4 + tWR`` = 44 nCK), which covers
@@ -737,10 +746,12 @@ holds another row that the write slot has just written.
    * - CAS to the DFI, read latency and return (``RdRet`` + 3 + 1 R beat)
      - 14
    * - Total
-     - 73
+     - 76
 
-This leaves 55 cycles for three other queued urgent lines, tFAW and an aged
-scrub read. A ZQCS slot adds the wait for PREA, ``tRP`` and ``tZQCS`` (11 + 6
+This leaves 52 cycles for three other queued urgent lines, tFAW and an aged
+scrub read. Each of the other lines can hold the urgent read in the arbiter
+for two cycles, one for its own entry and one for a normal line that takes
+its turn. A ZQCS slot adds the wait for PREA, ``tRP`` and ``tZQCS`` (11 + 6
 + 32 = 49 cycles), and a controller update adds the quiesce (up to 12 cycles)
 and the handshake, whose length the PHY decides. Either one on top of a write
 slot leaves too little for other urgent reads, so they are counted like a

@@ -130,37 +130,68 @@ module opd_port_arb
   logic                rq_normal_ok;
   logic [NumPorts-1:0] rd_req_urgent;
   logic [NumPorts-1:0] rd_req_budget;
-  logic [NumPorts-1:0] rd_req;
-  logic [NumPorts-1:0] rd_gnt;
-  logic [   PortW-1:0] rd_gnt_idx;
-  logic [   PortW-1:0] rd_ptr_q;
-  logic                rd_any;
   logic                scrub_gnt;
 
-  assign rq_urgent_ok = (rq_free_i != '0);
-  assign rq_normal_ok = (rq_free_i > (QIdxW + 1)'(UrgentRsv));
+  assign rq_urgent_ok  = (rq_free_i != '0);
+  assign rq_normal_ok  = (rq_free_i > (QIdxW + 1)'(UrgentRsv));
 
   assign rd_req_urgent = rd_line_valid_i & rd_urgent & {NumPorts{rq_urgent_ok}};
   assign rd_req_budget = rd_line_valid_i & ~rd_urgent & in_budget & {NumPorts{rq_normal_ok}};
 
-  assign rd_req = (rd_req_urgent != '0) ? rd_req_urgent : rd_req_budget;
+  // Scrub reads go first, one line per due scrub
+  assign scrub_gnt     = scrub_valid_i && rq_normal_ok;
+  assign scrub_ready_o = scrub_gnt;
+
+  // One pick per class
+  logic [NumPorts-1:0] rd_gnt_urgent;
+  logic [NumPorts-1:0] rd_gnt_normal;
+  logic [   PortW-1:0] rd_idx_urgent;
+  logic [   PortW-1:0] rd_idx_normal;
+  logic [   PortW-1:0] rd_ptr_urgent_q;
+  logic [   PortW-1:0] rd_ptr_normal_q;
+  logic                rd_any_urgent;
+  logic                rd_any_normal;
 
   opd_rr_pick #(
       .Num(NumPorts)
-  ) u_rd_pick (
-      .req_i(rd_req),
-      .ptr_i(rd_ptr_q),
-      .gnt_o(rd_gnt),
-      .idx_o(rd_gnt_idx),
-      .any_o(rd_any)
+  ) u_rd_pick_urgent (
+      .req_i(rd_req_urgent),
+      .ptr_i(rd_ptr_urgent_q),
+      .gnt_o(rd_gnt_urgent),
+      .idx_o(rd_idx_urgent),
+      .any_o(rd_any_urgent)
   );
 
-  // Scrub reads take what the ports leave
-  assign scrub_gnt       = scrub_valid_i && !rd_any && rq_normal_ok;
-  assign scrub_ready_o   = scrub_gnt;
+  opd_rr_pick #(
+      .Num(NumPorts)
+  ) u_rd_pick_normal (
+      .req_i(rd_req_budget),
+      .ptr_i(rd_ptr_normal_q),
+      .gnt_o(rd_gnt_normal),
+      .idx_o(rd_idx_normal),
+      .any_o(rd_any_normal)
+  );
+
+  // An urgent grant that passes over a waiting normal line hands the next
+  // contested cycle to the normal class, which bounds the wait of both classes.
+  logic                rd_turn_q;
+  logic                rd_sel_urgent;
+  logic                rd_sel_normal;
+  logic [NumPorts-1:0] rd_gnt;
+  logic [   PortW-1:0] rd_gnt_idx;
+  logic                rd_any;
+
+  assign rd_sel_urgent = !scrub_gnt && rd_any_urgent && !(rd_turn_q && rd_any_normal);
+  assign rd_sel_normal = !scrub_gnt && rd_any_normal && (rd_turn_q || !rd_any_urgent);
+
+  assign rd_gnt = (rd_gnt_urgent & {NumPorts{rd_sel_urgent}}) |
+                  (rd_gnt_normal & {NumPorts{rd_sel_normal}});
+  assign rd_gnt_idx = (rd_idx_urgent & {PortW{rd_sel_urgent}}) |
+                      (rd_idx_normal & {PortW{rd_sel_normal}});
+  assign rd_any = rd_sel_urgent || rd_sel_normal;
 
   assign rd_line_ready_o = rd_gnt;
-  assign rq_ins_valid_o  = rd_any || scrub_gnt;
+  assign rq_ins_valid_o = rd_any || scrub_gnt;
 
   // The read insertion is an AND-OR over the one-hot grant, because the
   // grant settles last and the queue compares the address in the same cycle
@@ -191,7 +222,7 @@ module opd_port_arb
     rq_ins_o.age   = '0;
     if (rd_any) begin
       rq_ins_o.daddr = rd_gnt_daddr;
-      rq_ins_o.cls   = ((rd_gnt & rd_urgent) != '0) ? ClsUrgent : ClsNormal;
+      rq_ins_o.cls   = rd_sel_urgent ? ClsUrgent : ClsNormal;
       rq_ins_o.port  = rd_gnt_idx;
       rq_ins_o.slot  = rd_gnt_slot;
       rq_ins_o.tid   = rd_gnt_tid;
@@ -206,37 +237,66 @@ module opd_port_arb
   logic                wq_ok;
   logic [NumPorts-1:0] wr_req_urgent;
   logic [NumPorts-1:0] wr_req_budget;
-  logic [NumPorts-1:0] wr_req;
-  logic [NumPorts-1:0] wr_gnt;
-  logic [   PortW-1:0] wr_gnt_idx;
-  logic [   PortW-1:0] wr_ptr_q;
-  logic                wr_any;
+  logic                scrub_wr_gnt;
 
-  assign wq_ok = (wq_free_i != '0) && !wdb_stall_i;
+  assign wq_ok            = (wq_free_i != '0) && !wdb_stall_i;
 
-  assign wr_req_urgent = wr_line_valid_i & wr_urgent & {NumPorts{wq_ok}};
-  assign wr_req_budget = wr_line_valid_i & ~wr_urgent & in_budget & {NumPorts{wq_ok}};
+  assign wr_req_urgent    = wr_line_valid_i & wr_urgent & {NumPorts{wq_ok}};
+  assign wr_req_budget    = wr_line_valid_i & ~wr_urgent & in_budget & {NumPorts{wq_ok}};
 
-  assign wr_req = (wr_req_urgent != '0) ? wr_req_urgent : wr_req_budget;
+  // Scrub writebacks go first
+  assign scrub_wr_gnt     = scrub_wr_valid_i && wq_ok;
+  assign scrub_wr_ready_o = scrub_wr_gnt;
+
+  // One pick per class
+  logic [NumPorts-1:0] wr_gnt_urgent;
+  logic [NumPorts-1:0] wr_gnt_normal;
+  logic [   PortW-1:0] wr_idx_urgent;
+  logic [   PortW-1:0] wr_idx_normal;
+  logic [   PortW-1:0] wr_ptr_urgent_q;
+  logic [   PortW-1:0] wr_ptr_normal_q;
+  logic                wr_any_urgent;
+  logic                wr_any_normal;
 
   opd_rr_pick #(
       .Num(NumPorts)
-  ) u_wr_pick (
-      .req_i(wr_req),
-      .ptr_i(wr_ptr_q),
-      .gnt_o(wr_gnt),
-      .idx_o(wr_gnt_idx),
-      .any_o(wr_any)
+  ) u_wr_pick_urgent (
+      .req_i(wr_req_urgent),
+      .ptr_i(wr_ptr_urgent_q),
+      .gnt_o(wr_gnt_urgent),
+      .idx_o(wr_idx_urgent),
+      .any_o(wr_any_urgent)
   );
 
-  // Scrub writebacks take what the ports leave
-  logic scrub_wr_gnt;
+  opd_rr_pick #(
+      .Num(NumPorts)
+  ) u_wr_pick_normal (
+      .req_i(wr_req_budget),
+      .ptr_i(wr_ptr_normal_q),
+      .gnt_o(wr_gnt_normal),
+      .idx_o(wr_idx_normal),
+      .any_o(wr_any_normal)
+  );
 
-  assign scrub_wr_gnt     = scrub_wr_valid_i && !wr_any && wq_ok;
-  assign scrub_wr_ready_o = scrub_wr_gnt;
+  // Class turn
+  logic                wr_turn_q;
+  logic                wr_sel_urgent;
+  logic                wr_sel_normal;
+  logic [NumPorts-1:0] wr_gnt;
+  logic [   PortW-1:0] wr_gnt_idx;
+  logic                wr_any;
 
-  assign wr_line_ready_o  = wr_gnt;
-  assign wq_ins_valid_o   = wr_any || scrub_wr_gnt;
+  assign wr_sel_urgent = !scrub_wr_gnt && wr_any_urgent && !(wr_turn_q && wr_any_normal);
+  assign wr_sel_normal = !scrub_wr_gnt && wr_any_normal && (wr_turn_q || !wr_any_urgent);
+
+  assign wr_gnt = (wr_gnt_urgent & {NumPorts{wr_sel_urgent}}) |
+                  (wr_gnt_normal & {NumPorts{wr_sel_normal}});
+  assign wr_gnt_idx = (wr_idx_urgent & {PortW{wr_sel_urgent}}) |
+                      (wr_idx_normal & {PortW{wr_sel_normal}});
+  assign wr_any = wr_sel_urgent || wr_sel_normal;
+
+  assign wr_line_ready_o = wr_gnt;
+  assign wq_ins_valid_o = wr_any || scrub_wr_gnt;
 
   // One-hot select keeps the 512-bit data path a flat AND-OR
   always_comb begin
@@ -255,26 +315,47 @@ module opd_port_arb
     wq_ins_o.port    = '0;
     if (wr_any) begin
       wq_ins_o.daddr   = wr_daddr[wr_gnt_idx];
-      wq_ins_o.cls     = wr_urgent[wr_gnt_idx] ? ClsUrgent : ClsNormal;
+      wq_ins_o.cls     = wr_sel_urgent ? ClsUrgent : ClsNormal;
       wq_ins_o.partial = !(&wr_line_i[wr_gnt_idx].strb);
       wq_ins_o.port    = wr_gnt_idx;
     end
   end
 
   // ===========================================================================
-  // Round-robin pointers
+  // Round-robin pointers and class turns
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
+      rd_ptr_urgent_q <= '0;
+      rd_ptr_normal_q <= '0;
+      wr_ptr_urgent_q <= '0;
+      wr_ptr_normal_q <= '0;
+      rd_turn_q       <= 1'b0;
+      wr_turn_q       <= 1'b0;
     end else begin
-      if (rd_any) begin
-        rd_ptr_q <= rd_gnt_idx + 1'b1;
+      if (rd_sel_urgent) begin
+        rd_ptr_urgent_q <= rd_idx_urgent + 1'b1;
       end
-      if (wr_any) begin
-        wr_ptr_q <= wr_gnt_idx + 1'b1;
+      if (rd_sel_normal) begin
+        rd_ptr_normal_q <= rd_idx_normal + 1'b1;
+      end
+      if (wr_sel_urgent) begin
+        wr_ptr_urgent_q <= wr_idx_urgent + 1'b1;
+      end
+      if (wr_sel_normal) begin
+        wr_ptr_normal_q <= wr_idx_normal + 1'b1;
+      end
+
+      if (rd_sel_normal) begin
+        rd_turn_q <= 1'b0;
+      end else if (rd_sel_urgent && rd_any_normal) begin
+        rd_turn_q <= 1'b1;
+      end
+      if (wr_sel_normal) begin
+        wr_turn_q <= 1'b0;
+      end else if (wr_sel_urgent && wr_any_normal) begin
+        wr_turn_q <= 1'b1;
       end
     end
   end
@@ -342,9 +423,6 @@ module opd_port_arb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rq_ins_valid_o && rq_ins_o.cls != ClsUrgent |-> rq_free_i > (QIdxW + 1)'(UrgentRsv));
 
-  a_scrub_wr_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_wr_gnt |-> wr_gnt == '0);
-
   a_wq_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wq_ins_valid_o |-> wq_free_i != '0 && !wdb_stall_i);
@@ -353,10 +431,89 @@ module opd_port_arb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rq_free_i <= (QIdxW + 1)'(RdqEntries) && wq_free_i <= (QIdxW + 1)'(WrqEntries));
 
-  // A waiting urgent line is never passed over for a normal one
-  a_urgent_first :
+  a_rd_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rd_req_urgent != '0) |-> (rd_gnt & ~rd_urgent) == '0 && !scrub_gnt);
+    !(rd_sel_urgent && rd_sel_normal) && !(scrub_gnt && rd_any));
+
+  a_wr_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(wr_sel_urgent && wr_sel_normal) && !(scrub_wr_gnt && wr_any));
+
+  // Scrub requests with room
+  a_scrub_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_valid_i && rq_normal_ok |-> scrub_ready_o);
+
+  a_scrub_wr_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_wr_valid_i && wq_ok |-> scrub_wr_ready_o);
+
+  // Lost cycles of a waiting line
+  // A line is passed over in at most 2 NumPorts - 1 cycles in which it could enter and no
+  // scrub request does. The count restarts when the line leaves its class or budget, since
+  // the pointers can then move past it.
+  localparam int unsigned PassW = $clog2(2 * NumPorts + 1);
+  localparam int unsigned PassMax = 2 * NumPorts - 1;
+
+  logic [NumPorts-1:0] rd_wait_urgent;
+  logic [NumPorts-1:0] rd_wait_normal;
+  logic [NumPorts-1:0] wr_wait_urgent;
+  logic [NumPorts-1:0] wr_wait_normal;
+  logic [NumPorts-1:0][PassW-1:0] rd_pass_urgent_q;
+  logic [NumPorts-1:0][PassW-1:0] rd_pass_normal_q;
+  logic [NumPorts-1:0][PassW-1:0] wr_pass_urgent_q;
+  logic [NumPorts-1:0][PassW-1:0] wr_pass_normal_q;
+
+  assign rd_wait_urgent = rd_line_valid_i & rd_urgent & ~rd_gnt;
+  assign rd_wait_normal = rd_line_valid_i & ~rd_urgent & in_budget & ~rd_gnt;
+  assign wr_wait_urgent = wr_line_valid_i & wr_urgent & ~wr_gnt;
+  assign wr_wait_normal = wr_line_valid_i & ~wr_urgent & in_budget & ~wr_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pass_urgent_q <= '0;
+      rd_pass_normal_q <= '0;
+      wr_pass_urgent_q <= '0;
+      wr_pass_normal_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (!rd_wait_urgent[p]) begin
+          rd_pass_urgent_q[p] <= '0;
+        end else if (rd_req_urgent[p] && !scrub_gnt) begin
+          rd_pass_urgent_q[p] <= rd_pass_urgent_q[p] + 1'b1;
+        end
+        if (!rd_wait_normal[p]) begin
+          rd_pass_normal_q[p] <= '0;
+        end else if (rd_req_budget[p] && !scrub_gnt) begin
+          rd_pass_normal_q[p] <= rd_pass_normal_q[p] + 1'b1;
+        end
+        if (!wr_wait_urgent[p]) begin
+          wr_pass_urgent_q[p] <= '0;
+        end else if (wr_req_urgent[p] && !scrub_wr_gnt) begin
+          wr_pass_urgent_q[p] <= wr_pass_urgent_q[p] + 1'b1;
+        end
+        if (!wr_wait_normal[p]) begin
+          wr_pass_normal_q[p] <= '0;
+        end else if (wr_req_budget[p] && !scrub_wr_gnt) begin
+          wr_pass_normal_q[p] <= wr_pass_normal_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_pass
+    a_rd_urgent_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pass_urgent_q[p] <= PassW'(PassMax));
+
+    a_rd_normal_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pass_normal_q[p] <= PassW'(PassMax));
+
+    a_wr_urgent_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_pass_urgent_q[p] <= PassW'(PassMax));
+
+    a_wr_normal_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_pass_normal_q[p] <= PassW'(PassMax));
+  end
 
   a_normal_in_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
