@@ -475,6 +475,25 @@ The tests are listed below.
        reads per write, seeds 1 and 2
      - Occupancy at least 85% of the ideal scheduler on the same trace, and
        never above it
+   * - ``write_bound_urgent``
+     - One rank, port 2 urgent, ``QOS.qos_en`` set with a threshold of 4 to
+       12. Random bursts of section 4 on four ports, 40% writes, up to 16
+       open per port. 20% of the bursts carry AxQOS above the threshold and
+       15% are whole-line INCR bursts of 5 to 64 lines. Seeds 1 and 2 draw
+       ``AGE.write`` 16 to 300, ``AGE.read`` 16 to 200, ``AGE.urgent`` 1 to
+       16 and ``SCHED.drain_min`` 1 to 8, seed 3 keeps the reset values
+       (``+RESET_AGES``). 24,000 cycles (``+CYCLES``)
+     - Every write within its bound of section 3.4, from the last W beat to
+       B. At least 1000 writes, 100 long bursts and 200 bursts above the
+       threshold. The least write and read margins are printed with their
+       latency and bound
+   * - ``read_bound_urgent``
+     - The settings of ``write_bound_urgent``. Port 2 keeps eight one-line
+       reads open with no gaps and RREADY always high, while ports 0, 1 and
+       3 run the random load with 20% writes and 10% of the bursts above the
+       threshold
+     - Every normal read within its bound of section 3.4. At least 1000
+       reads, one stream read per 100 cycles and 100 long bursts
 
 5.1 Urgent-bound load
 ---------------------
@@ -859,6 +878,17 @@ section 5.
        enable. Scrub reads on the DFI, counted in the four banks that hold
        the scrub row, at least one per interval less one, and never more than
        ``SCRUB.interval + AGE.scrub + 1026`` apart
+   * - ``scrub_rate_load``
+     - ``AGE.scrub`` 16, scrub of 12 lines outside the traffic pool with
+       ``SCRUB.interval`` drawn from 1043 to 1216, each line with one flipped
+       bit. Random bursts of section 4 on four ports, 60% writes and 24
+       open per port, for 21,000 cycles. Seed 3 (``+READS_ONLY``) leaves the
+       lines clean and sends reads only
+     - Scrub visits at least ``(T - AGE.scrub - 1026 - R tRFC) /
+       SCRUB.interval``, rounded down, for a window of T cycles from the
+       enable with R REF in it. A visit is an RD of a range line on the DFI,
+       and RDs of one line less than six intervals apart count once, so the
+       old-data read of a scrub writeback is not counted
    * - ``ref_off_init``
      - ``REF.enable`` cleared before initialization, random bursts for 4000
        cycles, then three idle refresh intervals

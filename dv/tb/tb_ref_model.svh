@@ -52,6 +52,12 @@ class tb_ref_model;
   int unsigned    urgent_promoted_reads;
   int unsigned    urgent_promoted_lines;
   longint         max_write_latency;
+  longint         min_write_margin                 = 1 << 30;
+  longint         write_margin_latency;
+  longint         write_margin_bound;
+  longint         min_read_margin                  = 1 << 30;
+  longint         read_margin_latency;
+  longint         read_margin_bound;
   int unsigned    urgent_reads;
   int unsigned    reads_checked;
   int unsigned    writes_checked;
@@ -493,6 +499,11 @@ class tb_ref_model;
           $sformatf(
           "write took %0d cycles from last W to B, bound %0d: %s", latency, bound, txn.text()));
     if (latency > max_write_latency) max_write_latency = latency;
+    if (!txn.decerr && bound - latency < min_write_margin) begin
+      min_write_margin     = bound - latency;
+      write_margin_latency = latency;
+      write_margin_bound   = bound;
+    end
     writes_checked++;
     if (txn.decerr) hit("write decerr");
   endfunction
@@ -665,6 +676,11 @@ class tb_ref_model;
     if (txn.urgent && txn.lines() == 1) begin
       urgent_reads++;
       if (latency > max_urgent_latency) max_urgent_latency = latency;
+    end
+    if (!urgent_line && !txn.decerr && bound - counted < min_read_margin) begin
+      min_read_margin     = bound - counted;
+      read_margin_latency = counted;
+      read_margin_bound   = bound;
     end
     if (urgent_line) begin
       if (bound > max_urgent_bound) max_urgent_bound = bound;

@@ -441,6 +441,7 @@ endtask
 `include "tb_tests_sr_pull.svh"
 `include "tb_tests_pull_worst.svh"
 `include "tb_tests_sr_credit.svh"
+`include "tb_tests_bound_load.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -578,6 +579,9 @@ task automatic run_test(string name);
     "lost_sre_credit_4x":     test_lost_sre_credit(4);
     "alert_ref_budget_1x":    test_alert_ref_budget(1);
     "alert_ref_budget_4x":    test_alert_ref_budget(4);
+    "write_bound_urgent":     test_write_bound_urgent();
+    "read_bound_urgent":      test_read_bound_urgent();
+    "scrub_rate_load":        test_scrub_rate_load();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
