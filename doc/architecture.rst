@@ -2524,8 +2524,9 @@ The sizes below are fixed in ``opd_pkg``.
      - ID entries that only urgent bursts may take
    * - ``LongStart``
      - 16
-     - Lines a burst must hold filled before it starts on R while lines of
-       it are still unsplit, lowered at a reduced ``RobEntries`` (section 7.4)
+     - Lines a normal burst must hold filled before it starts on R while
+       lines of it are still unsplit, lowered at a reduced ``RobEntries``
+       (section 7.4)
 
 A burst is outstanding from its AR handshake to its last R beat, and an ID
 is outstanding while it has an outstanding burst. A burst does not enter the
@@ -2714,15 +2715,30 @@ the slots outside the urgent reserve (8 at 16 slots). Above that value a
 normal burst could never reach the threshold, and the bursts of the urgent
 and normal cursors could hold every slot while both are below it. In either
 case R stays idle and the port stops. The assertion ``a_start_reachable``
-fires when R is idle, no burst can start and no cursor can take a slot. An
-ID is ready when the burst at its ``r_head`` is complete and not on R. The
+fires when R is idle, no burst can start and no cursor can take a slot.
+
+A burst of an urgent ID is also complete when it holds a slot, every slot it
+holds is filled and at most one slot is free, and it then starts short.
+Normal bursts of other IDs can hold up to 28 slots while their own lines are
+read in the normal class, and an urgent burst below the threshold would
+otherwise wait until they have been read and sent. Once on R, such a burst
+frees a slot at the end of each line, and the slot goes to an urgent line,
+because a normal line needs more than ``RobUrgentRsv`` free slots. Its own
+next line is offered as urgent from either cursor and takes it unless
+another urgent burst is on ``urgent_cur``. The beats wait on R for that
+line, so the pick and the load place such a short start behind every other
+ready urgent burst (below). ``a_urgent_start`` checks that such a burst
+takes an idle R, and ``a_normal_start`` that a normal burst never starts
+below the threshold with lines still unsplit.
+
+An ID is ready when the burst at its ``r_head`` is complete and not on R. The
 beats of one burst are sent without a burst of another ID between them.
 
 The R side has a registered pick and the beat sequencer. Every cycle the
 pick takes the ready IDs from the tables and registers the best one as
-``next_id``. Urgent IDs go first and, within a class, the ID whose
-``r_head`` burst entered the tables first. Entry order is kept by a 32-entry
-age matrix over the burst entries, written when a burst enters. A wrapping sequence number is not enough here, because a burst can
+``next_id``. Urgent IDs go first, then an ID whose burst does not start
+short, and then the ID whose ``r_head`` burst entered the tables first.
+Entry order is kept by a 32-entry age matrix over the burst entries, written when a burst enters. A wrapping sequence number is not enough here, because a burst can
 stay outstanding while many younger bursts come and go. An ID that the sequencer loads
 in a cycle is masked from the pick of that cycle, and a registered pick
 whose ID is on R when it is used is dropped, so a burst is never loaded
@@ -2732,7 +2748,8 @@ The beat sequencer is the present one. At the end of each line it follows
 ``next_slot`` instead of incrementing the slot, and it waits for the grant
 of the next line when its burst has no next slot yet. In the cycle of its
 last beat it loads either ``next_id`` or the ``next`` burst of its own ID
-when that burst is complete, whichever is more urgent and then older.
+when that burst is complete, whichever is more urgent, then not short and
+then older.
 Bursts of one ID, and bursts of two or more beats of different IDs, are
 therefore sent without a gap.
 

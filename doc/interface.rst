@@ -590,7 +590,19 @@ read of the same line, whatever its port and ID, and an urgent or lent read
 lends its class to that read too. Such a promoted read is urgent work and is
 counted in L_U like any other lent read. A burst counts as urgent while its
 ID has an outstanding urgent read or has been lent the urgent class, and as
-normal otherwise. The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
+normal otherwise.
+
+A burst with lines that have no place in the reorder buffer yet starts on R
+once 16 of its lines are read (section 6.1). An urgent burst also starts with
+fewer lines once every line that it holds in the buffer is read and at most
+one buffer line is free. Each line that it sends on R then frees a buffer
+line that only urgent lines can take, its own next line among them, and R
+waits between two beats of the burst until that next line is read. A lent burst therefore never waits
+for a normal burst of another ID to be read or sent before it starts. It is
+already in the burst and ID tables, its lines take the urgent share of the
+buffer and of the read queue, and it waits for R only as B_R below allows.
+
+The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
 except for L_U, which counts lines.
 
 .. list-table::

@@ -137,12 +137,6 @@ module opd_rob
     end
   end
 
-  // A long burst may start with part of its lines
-  for (genvar b = 0; b < Bursts; b++) begin : g_complete
-    assign complete[b] = (filled_cnt_q[b] == held_q[b]) &&
-                         (split_done_i[b] || (held_q[b] >= CountW'(StartLines)));
-  end
-
   // ===========================================================================
   // Slot state
   // ===========================================================================
@@ -190,6 +184,21 @@ module opd_rob
   assign alloc_slot_o = alloc_slot;
   assign free_o       = free_cnt_q;
 
+  // A long burst may start with part of its lines. An urgent burst also
+  // starts with the lines it holds once it cannot get another slot, because
+  // the other slots may be held by normal bursts that wait for R themselves.
+  logic [Bursts-1:0] full_ok;
+  logic [Bursts-1:0] start_ok;
+  logic              slots_out;
+
+  assign slots_out = (free_cnt_q <= CountW'(1));
+
+  for (genvar b = 0; b < Bursts; b++) begin : g_complete
+    assign full_ok[b]  = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
+    assign start_ok[b] = full_ok[b] || (id_urgent_i[tid_q[b]] && !empty_q[b] && slots_out);
+    assign complete[b] = (filled_cnt_q[b] == held_q[b]) && start_ok[b];
+  end
+
   // ===========================================================================
   // R pick
   // ===========================================================================
@@ -204,6 +213,7 @@ module opd_rob
   logic   [BurstIdxW-1:0] load_burst;
   logic   [  PortIdW-1:0] load_tid;
   logic   [  PortIds-1:0] ready;
+  logic   [  PortIds-1:0] short;
   logic                   pick_any;
   logic   [  PortIdW-1:0] pick_idx;
   logic                   pick_valid_q;
@@ -221,6 +231,7 @@ module opd_rob
   logic   [  AxiLenW-1:0] park_left_q;
   logic   [  PortIdW-1:0] pick_tid_q;
   logic                   pick_urgent_q;
+  logic                   pick_short_q;
 
   // An ID loaded in this cycle is masked, because the pick is used a cycle later
   always_comb begin
@@ -232,7 +243,13 @@ module opd_rob
     end
   end
 
-  // Urgent IDs first, then the oldest head burst
+  // A burst that starts short of its lines stalls R between them
+  for (genvar e = 0; e < PortIds; e++) begin : g_short
+    assign short[e] = !full_ok[r_head_i[e]];
+  end
+
+  // Urgent IDs first, then bursts that can send all their held lines at full
+  // rate, then the oldest head burst
   always_comb begin
     pick_any = 1'b0;
     pick_idx = '0;
@@ -241,8 +258,9 @@ module opd_rob
       best = ready[e];
       for (int f = 0; f < PortIds; f++) begin
         if ((f != e) && ready[f]) begin
-          if ((id_urgent_i[f] && !id_urgent_i[e]) || ((id_urgent_i[f] == id_urgent_i[e]) &&
-               older_q[r_head_i[e]][r_head_i[f]])) begin
+          if ((id_urgent_i[f] && !id_urgent_i[e]) ||
+              ((id_urgent_i[f] == id_urgent_i[e]) && ((!short[f] && short[e]) ||
+               ((short[f] == short[e]) && older_q[r_head_i[e]][r_head_i[f]])))) begin
             best = 1'b0;
           end
         end
@@ -259,10 +277,12 @@ module opd_rob
       pick_valid_q  <= 1'b0;
       pick_tid_q    <= '0;
       pick_urgent_q <= 1'b0;
+      pick_short_q  <= 1'b0;
     end else begin
       pick_valid_q  <= pick_any;
       pick_tid_q    <= pick_idx;
       pick_urgent_q <= id_urgent_i[pick_idx];
+      pick_short_q  <= short[pick_idx];
     end
   end
 
@@ -290,7 +310,8 @@ module opd_rob
   assign succ_first = succ_ok &&
                       (!pick_ok || (id_urgent_i[cur_tid_q] && !pick_urgent_q) ||
                        ((id_urgent_i[cur_tid_q] == pick_urgent_q) &&
-                        older_q[r_head_i[pick_tid_q]][succ]));
+                        ((full_ok[succ] && pick_short_q) ||
+                         ((full_ok[succ] != pick_short_q) && older_q[r_head_i[pick_tid_q]][succ]))));
 
   // A line due on rret in the next cycle that completes the head burst of its ID
   // starts that burst on an idle R
@@ -300,7 +321,7 @@ module opd_rob
                     !free_q[rret_next_i.slot] &&
                     ((filled_cnt_q[early_burst] + 1'b1 +
                       CountW'(rret_hit && (rret_burst == early_burst))) == held_q[early_burst]) &&
-                    (split_done_i[early_burst] || (held_q[early_burst] >= CountW'(StartLines))) &&
+                    start_ok[early_burst] &&
                     id_valid_i[tid_q[early_burst]] &&
                     (r_head_i[tid_q[early_burst]] == early_burst);
 
@@ -812,7 +833,24 @@ module opd_rob
   a_load_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load |-> complete[load_burst] || (held_q[load_burst] >= CountW'(StartLines)) ||
+             (id_urgent_i[load_tid] && !empty_q[load_burst]) ||
              (early_ok && (load_burst == early_burst)));
+
+  // Only an urgent burst starts short of its lines and of the threshold
+  a_normal_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load && !id_urgent_i[load_tid] |->
+      split_done_i[load_burst] || (held_q[load_burst] >= CountW'(StartLines)));
+
+  // An urgent head burst whose slots are all filled takes an idle R when no
+  // slot is free, whatever the other bursts of the port hold
+  for (genvar e = 0; e < PortIds; e++) begin : g_urgent_start_chk
+    a_urgent_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !cur_valid_q && id_valid_i[e] && id_urgent_i[e] && !empty_q[r_head_i[e]] &&
+      (filled_cnt_q[r_head_i[e]] == held_q[r_head_i[e]]) && (free_cnt_q == '0) |->
+        ##[1:2] cur_valid_q);
+  end
 
   // No burst lost: a finished burst gives back every slot it held
   a_done_no_slot :
@@ -832,7 +870,7 @@ module opd_rob
     start_any    = 1'b0;
     for (int b = 0; b < Bursts; b++) begin
       if (held_q[b] != '0) begin
-        if (split_done_i[b] || (held_q[b] >= CountW'(StartLines))) begin
+        if (start_ok[b]) begin
           start_any = 1'b1;
         end else begin
           short_held   = short_held + held_q[b];
