@@ -593,14 +593,17 @@ ID has an outstanding urgent read or has been lent the urgent class, and as
 normal otherwise.
 
 A burst with lines that have no place in the reorder buffer yet starts on R
-once 16 of its lines are read (section 6.1). An urgent burst also starts with
-fewer lines once every line that it holds in the buffer is read and at most
-one buffer line is free. Each line that it sends on R then frees a buffer
-line that only urgent lines can take, its own next line among them, and R
-waits between two beats of the burst until that next line is read. A lent burst therefore never waits
-for a normal burst of another ID to be read or sent before it starts. It is
-already in the burst and ID tables, its lines take the urgent share of the
-buffer and of the read queue, and it waits for R only as B_R below allows.
+once 16 of its lines are read (section 6.1). An urgent burst also starts
+short, with fewer lines, once every line that it holds in the buffer is read
+and at most one buffer line is free. Each line that it sends on R then frees
+a buffer line that only urgent lines can take, its own next line among them,
+and R waits between two beats of the burst until that next line is read. A
+burst that starts short takes R after every other urgent burst of its port
+that is ready, whatever their age, because its beats can wait for reads. A
+lent burst therefore never waits for a normal burst of another ID to be read
+or sent before it starts. It is already in the burst and ID tables, its lines
+take the urgent share of the buffer and of the read queue, and it waits for R
+only as B_R below allows.
 
 The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
 except for L_U, which counts lines.
@@ -615,8 +618,9 @@ except for L_U, which counts lines.
        when the read entered the port tables
    * - B_U
      - Beats of the urgent bursts of other IDs on the same port that were
-       outstanding when the read entered the port tables, 0 for a normal
-       read
+       outstanding when the read entered the port tables, and of those that
+       take R while an older burst of the read's ID waits to start short,
+       0 for a normal read
    * - B_R
      - Beats not yet sent of a normal burst of another ID that holds R in
        the first cycle in which a burst of the read's ID could take R,
