@@ -276,6 +276,12 @@ A read that is not an urgent one-line read may also take until the
 completion of the previous read of its port and ID plus ``2n`` cycles, and a
 write until the previous B of its port plus ``2n``.
 
+In ``urgent_rob_hold`` the model also holds the older reads of the port and
+ID of each urgent one-line read to the bound of that urgent read, counted
+from its entry. A read is older when its AR came first and it was still
+outstanding at the entry. Cycles with RREADY low from the AR of the urgent
+read on are subtracted.
+
 An urgent read may take 64 cycles more for each ZQCS of its rank in its
 interval, and 32 cycles more than the number of cycles in its interval in
 which ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high. The testbench
@@ -875,6 +881,19 @@ section 5.
        passes, six times
      - ``ECC_CE_CNT`` rises by exactly one per error, log valid with
        ``scrub``
+   * - ``scrub_ce_once``, ``scrub_ce_once_close``
+     - A single-bit error in each line of a 16-line scrub range whose banks
+       carry no other traffic. Six demand reads of those lines, then random
+       bursts on four ports during the scrub pass. ``scrub_ce_once`` uses
+       ``SCRUB.interval`` 250 and CA parity errors on random RD and WR
+       commands every 150 to 450 cycles, and ``scrub_ce_once_close`` uses
+       interval 40 without alerts, so the scrub read of the next line can
+       reach the DFI before the old-data read of the writeback
+     - ``ECC_CE_CNT`` rises by one per demand read, then by one per word
+       still wrong at the start of the pass. ``ECC_UE_CNT`` 0, log valid
+       with ``scrub`` and the syndrome of its line, every line clean. With
+       alerts, ``ALERT_CNT`` equals the parity errors injected. Without, at
+       least one scrub read came ahead of an old-data read
    * - ``sr_exit_2x``, ``sr_exit_4x``
      - One rank in 2x or 4x mode, tREFI 3120 nCK, ``PWR.sr_idle`` 100,
        rounds of random bursts and idle gaps of random length until at least
@@ -3234,6 +3253,15 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
        600 cycles later a one-line urgent read (ID 7), RREADY released 200
        cycles after that
      - Urgent read accepted while RREADY is low, then within its bound
+   * - ``urgent_rob_hold``
+     - Port 0 urgent with four one-line reads open, ports 2 and 3 random
+       one- and two-line bursts (2% long, 15% urgent by AxQOS), RREADY high.
+       In each of 16 rounds port 1 opens a normal read of 55 beats over 28
+       lines (ID 7), then normal reads of ID 0 of 2, 1 and 32 lines and a
+       one-line urgent read of ID 0. Then 20,000 cycles of random bursts
+       with 6% long ones on ports 1 to 3
+     - Every urgent read within its bound, and every older read of its port
+       and ID within the same bound from the entry of the urgent read
    * - ``lend_chain``
      - Port 2 reads a pool of two pages to keep read mode. Port 1 writes a
        partial line, port 0 then reads that line (ID 5, AxQOS 0), and 4 to

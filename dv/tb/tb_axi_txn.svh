@@ -58,6 +58,7 @@ class tb_axi_txn;
   longint                     t_lent          = -1;
   int                         aw_hold;
   longint                     stall_mark;
+  longint                     stall_done;
   longint                     ref_mark;
   int                         ref_running;
 

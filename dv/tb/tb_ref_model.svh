@@ -26,6 +26,7 @@ class tb_ref_model;
   int             urgent_free_lines                = 3;
   int             urgent_line_cycles               = 4;
   bit             urgent_checked                   = 1'b1;
+  bit             older_checked;
   int             rfc_cycles                       = 140;
   bit             urgent_port_en;
   int             urgent_port;
@@ -51,6 +52,7 @@ class tb_ref_model;
   int unsigned    urgent_alert_reads;
   int unsigned    urgent_promoted_reads;
   int unsigned    urgent_promoted_lines;
+  longint         older_worst;
   longint         max_write_latency;
   int unsigned    urgent_reads;
   int unsigned    reads_checked;
@@ -414,6 +416,35 @@ class tb_ref_model;
     return extra;
   endfunction
 
+  // The older reads of the port and ID of an urgent read share its bound,
+  // counted from its entry. They complete ahead of it, so all are done here.
+  function void check_older_reads(tb_axi_txn txn, longint bound);
+    int        port = txn.port & 3;
+    tb_axi_txn older;
+    longint    counted;
+    foreach (port_txns[port][i]) begin
+      older = port_txns[port][i];
+      if (older == txn || older.write || older.decerr || older.dropped) continue;
+      if (older.id != txn.id || older.t_addr >= txn.t_addr || older.t_done < 0) continue;
+      if (older.t_done <= txn.t_entry) continue;
+      counted = older.t_done - txn.t_entry - (older.stall_done - txn.stall_mark);
+      hit("older read held to the urgent bound");
+      if (counted > older_worst) older_worst = counted;
+      if (counted > bound) begin
+        tb_log::error($sformatf(
+                      "older read of an urgent ID ended %0d cycles after the urgent entry, bound %0d, %0d older urgent lines: %s, urgent %s",
+                      counted,
+                      bound,
+                      txn.lines_urgent,
+                      older.text(),
+                      txn.text()
+                      ));
+        $display("       urgent read: entry %0d, last R %0d, B_old %0d, B_U %0d, B_R %0d",
+                 txn.t_entry, txn.t_done, txn.beats_old, txn.beats_urgent, txn.beats_r_line);
+      end
+    end
+  endfunction
+
   // ===========================================================================
   // Write side
   // ===========================================================================
@@ -648,6 +679,7 @@ class tb_ref_model;
     if (!urgent_line)
       bound = queued_bound(txn, bound, txn.t_entry);
     txn.bound = bound;
+    if (urgent_line && older_checked) check_older_reads(txn, bound);
     if (counted > bound) begin
       tb_log::error($sformatf(
                     "read took %0d cycles from entry (AR + %0d) to last R, bound %0d, %0d older urgent lines: %s",

@@ -441,6 +441,8 @@ endtask
 `include "tb_tests_sr_pull.svh"
 `include "tb_tests_pull_worst.svh"
 `include "tb_tests_sr_credit.svh"
+`include "tb_tests_urgent_rob_hold.svh"
+`include "tb_tests_scrub_ce_once.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -578,6 +580,9 @@ task automatic run_test(string name);
     "lost_sre_credit_4x":     test_lost_sre_credit(4);
     "alert_ref_budget_1x":    test_alert_ref_budget(1);
     "alert_ref_budget_4x":    test_alert_ref_budget(4);
+    "urgent_rob_hold":        test_urgent_rob_hold();
+    "scrub_ce_once":          test_scrub_ce_once(1'b1);
+    "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
