@@ -108,6 +108,14 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
+- `urgent_rob_hold` seed 1 fails in 2 of its 16 directed rounds, by 31 and
+  15 cycles against bounds of 326 and 316. A normal burst of ID 7 holds most
+  of the reorder buffer while its lines are read in the normal class, so the
+  lent 32-line burst of ID 0 starts short with the few buffer lines left to
+  it. It then sends its lines only as fast as those buffer lines are read
+  again, which under the urgent load of the other ports (32 to 35 urgent
+  lines in L_U) is slower than R. Lending the class to the normal burst that
+  holds the buffer lines would remove this wait and is not in the design.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
