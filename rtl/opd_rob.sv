@@ -185,8 +185,9 @@ module opd_rob
   assign free_o       = free_cnt_q;
 
   // A long burst may start with part of its lines. An urgent burst also
-  // starts with the lines it holds once it cannot get another slot, because
-  // the other slots may be held by normal bursts that wait for R themselves.
+  // starts short, with the lines it holds, once it cannot get another slot,
+  // because normal bursts of other IDs can hold the rest of the slots until
+  // they have been read and sent.
   logic [Bursts-1:0] full_ok;
   logic [Bursts-1:0] start_ok;
   logic              slots_out;
@@ -311,7 +312,8 @@ module opd_rob
                       (!pick_ok || (id_urgent_i[cur_tid_q] && !pick_urgent_q) ||
                        ((id_urgent_i[cur_tid_q] == pick_urgent_q) &&
                         ((full_ok[succ] && pick_short_q) ||
-                         ((full_ok[succ] != pick_short_q) && older_q[r_head_i[pick_tid_q]][succ]))));
+                         ((full_ok[succ] != pick_short_q) &&
+                          older_q[r_head_i[pick_tid_q]][succ]))));
 
   // A line due on rret in the next cycle that completes the head burst of its ID
   // starts that burst on an idle R
