@@ -442,6 +442,8 @@ endtask
 `include "tb_tests_pull_worst.svh"
 `include "tb_tests_sr_credit.svh"
 `include "tb_tests_bound_load.svh"
+`include "tb_tests_urgent_rob_hold.svh"
+`include "tb_tests_scrub_ce_once.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -582,6 +584,9 @@ task automatic run_test(string name);
     "write_bound_urgent":     test_write_bound_urgent();
     "read_bound_urgent":      test_read_bound_urgent();
     "scrub_rate_load":        test_scrub_rate_load();
+    "urgent_rob_hold":        test_urgent_rob_hold();
+    "scrub_ce_once":          test_scrub_ce_once(1'b1);
+    "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
