@@ -1126,10 +1126,12 @@ cycle N.
 (``opd_rret_t``). A line with ``tag.dst == DstPort`` appears on
 ``port_rret[tag.port]`` only, and the port writes it into ROB slot
 ``tag.slot``. On ``port_rret`` the fields ``tag.dst`` and ``tag.port`` are
-constant, and ``tag.widx``, ``daddr`` and ``ce`` are zero. Every other kept
-line appears on ``rret``, which ``opd_wr_path`` and ``opd_scrub`` share.
-``opd_wr_path`` takes lines with ``tag.dst == DstMerge`` into its merge FIFO,
-whether they come from the devices or from a WDB word. A ``CasFwd`` reads WDB
+constant, and ``tag.widx``, ``tag.writeback``, ``daddr`` and ``ce`` are zero.
+Every other kept line appears on ``rret``, which ``opd_wr_path`` and
+``opd_scrub`` share. ``opd_wr_path`` takes lines with ``tag.dst == DstMerge``
+into its merge FIFO, whether they come from the devices or from a WDB word.
+``tag.writeback`` is set only on the old-data read of a scrub writeback
+(section 5.6). A ``CasFwd`` reads WDB
 word ``source`` and a ``CasWr`` reads ``tag.widx``.
 The per-code-word ``ue`` bits mark uncorrectable words; an AXI beat is
 poisoned when either of its four code words is.
@@ -1728,8 +1730,10 @@ The returned line decides the next step as the table below shows.
    * - One or more correctable, none uncorrectable
      - Zero-strobe write of the line through the scrub write port. Its
        read-modify-write rewrites the corrected line, ordered against every
-       AXI write to the line. The read path keeps the line address, and the
-       next old-data read of it raises no correctable event
+       AXI write to the line. The write-queue entry keeps the class, and the
+       scheduler sets ``tag.writeback`` on its old-data read, which then
+       raises no correctable event, also when it is replayed or merged from
+       a queued write
    * - Any uncorrectable
      - None. The line is left as it is, and the error is logged by
        ``opd_regs`` from the ECC event

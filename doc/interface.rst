@@ -1487,13 +1487,15 @@ with both kinds of error adds to both counters and sets both interrupt bits.
 The log takes one entry per line, with the syndrome of the lowest failing code
 word and ``ue`` set when any code word of the line is uncorrectable.
 
-A code word corrected by the scrubber is counted once in ``ECC_CE_CNT``. The
-controller keeps the line of the latest scrub read that raised a correctable
-event. The first read of that line's old data for a partial write (section
-6.3) to return afterwards, which is normally the one made by the scrub
-writeback, counts no corrected word, because it finds the errors that the
-scrub read has counted. An uncorrectable word in that read is reported as
-usual. A read lost in an alert does not count as the first.
+A code word corrected by the scrubber is counted once in ``ECC_CE_CNT``, by
+the scrub read. The scrub writeback is a partial write with no byte enabled,
+and its request marks its own old-data read (section 6.3), which counts no
+corrected word because it finds the errors that the scrub read has counted.
+The mark stays with that read when an alert replays it and when the old data
+is merged from a queued full write of the line. Every other read of the line,
+including a demand read and the old-data read of a partial write from a port,
+counts its corrected words as usual. An uncorrectable word is counted in
+every read, the writeback's own included.
 
 Every command issued in the ``ALERT.window`` cycles before the alert sample
 is treated as lost, whether or not a device executed it. Lost reads and

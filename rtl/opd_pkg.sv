@@ -432,9 +432,11 @@ package opd_pkg;
     DstDrop  = 2'd3
   } opd_dst_e;
 
-  // Destination of a returned line
+  // Destination of a returned line. writeback marks the old-data read of a
+  // scrub writeback, whose corrected words the scrub read has counted.
   typedef struct packed {
     opd_dst_e           dst;
+    logic               writeback;
     logic [PortW-1:0]   port;
     logic [RobIdxW-1:0] slot;
     logic [QIdxW-1:0]   widx;

@@ -425,8 +425,6 @@ module opd_rd_path
   logic         [BurstLen-1:0] ret_ue_q;
   logic         [BurstLen-1:0] ret_ce_q;
   opd_ecc_evt_t                evt_q;
-  logic                        scrub_ce_q;
-  opd_daddr_t                  scrub_line_q;
   logic                        scrub_repeat;
 
   // A lost line is dropped with its ECC event, and its replay returns it
@@ -434,21 +432,9 @@ module opd_rd_path
   assign keep = in_valid_q && in_tag_q.dst != DstDrop && !lost;
   assign to_port = in_tag_q.dst == DstPort;
 
-  // The old-data read of a scrub writeback finds the error that the scrub
-  // read has counted already, so its correctable words raise no event.
-  assign scrub_repeat = scrub_ce_q && (in_tag_q.dst == DstMerge) && (in_daddr_q == scrub_line_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_ce_q   <= 1'b0;
-      scrub_line_q <= '0;
-    end else if (keep && (in_tag_q.dst == DstScrub) && (|word_ce) && !(|word_ue)) begin
-      scrub_ce_q   <= 1'b1;
-      scrub_line_q <= in_daddr_q;
-    end else if (keep && scrub_repeat) begin
-      scrub_ce_q <= 1'b0;
-    end
-  end
+  // The old-data read of a scrub writeback finds the errors that the scrub
+  // read has counted, so its correctable words raise no event
+  assign scrub_repeat = in_tag_q.writeback;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -617,6 +603,34 @@ module opd_rd_path
   a_fwd_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> fwd_owed_q != '0)
   else $fatal(1, "forwarded line without a forward in flight");
+
+  // Every exempt read follows a scrub read that counted its line
+  logic           scrub_counted;
+  logic [QIdxW:0] writeback_owed_q;
+  assign scrub_counted = keep && (in_tag_q.dst == DstScrub) && (|word_ce) && !(|word_ue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_owed_q <= '0;
+    end else begin
+      writeback_owed_q <= writeback_owed_q + (QIdxW + 1)'(scrub_counted) -
+                          (QIdxW + 1)'(keep && scrub_repeat);
+    end
+  end
+
+  a_writeback_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_q && in_tag_q.writeback |-> in_tag_q.dst == DstMerge);
+
+  a_writeback_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    keep && scrub_repeat |-> writeback_owed_q != '0)
+  else $error("old-data read of a scrub writeback without a counted scrub read");
+
+  a_scrub_counted_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    keep && scrub_repeat |=> !evt_q.valid || (evt_q.ce_words == '0))
+  else $error("corrected word of a scrub writeback counted again");
 
   a_fwd_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

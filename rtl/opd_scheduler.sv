@@ -398,10 +398,11 @@ module opd_scheduler
           cas_cmd[c].tag.slot = cas_cand[c].slot;
         end
         QopRmw: begin
-          cas_cmd[c].kind     = from_wdb[c] ? CasFwd : CasRd;
-          cas_cmd[c].tag.dst  = DstMerge;
-          cas_cmd[c].tag.widx = cas_cand[c].idx;
-          cas_cmd[c].source   = cas_cand[c].widx;
+          cas_cmd[c].kind          = from_wdb[c] ? CasFwd : CasRd;
+          cas_cmd[c].tag.dst       = DstMerge;
+          cas_cmd[c].tag.writeback = cas_cand[c].scrub;
+          cas_cmd[c].tag.widx      = cas_cand[c].idx;
+          cas_cmd[c].source        = cas_cand[c].widx;
         end
         QopWrite: begin
           cas_cmd[c].kind = CasWr;

@@ -90,6 +90,7 @@ module opd_wr_queue
   logic         [Depth-1:0] valid_q;
   logic         [Depth-1:0] cam_q;
   logic         [Depth-1:0] own_urgent_q;
+  logic         [Depth-1:0] scrub_q;
   logic         [Depth-1:0] partial_q;
   logic         [Depth-1:0] rmw_done_q;
   logic         [Depth-1:0] cas_done_q;
@@ -284,6 +285,7 @@ module opd_wr_queue
       cam_q        <= '0;
       daddr_q      <= '{default: '0};
       own_urgent_q <= '0;
+      scrub_q      <= '0;
       port_q       <= '{default: '0};
       partial_q    <= '0;
       rmw_done_q   <= '0;
@@ -406,6 +408,7 @@ module opd_wr_queue
         cam_q[ins_idx]        <= 1'b1;
         daddr_q[ins_idx]      <= ins_i.daddr;
         own_urgent_q[ins_idx] <= (ins_i.cls == ClsUrgent);
+        scrub_q[ins_idx]      <= (ins_i.cls == ClsScrub);
         port_q[ins_idx]       <= ins_i.port;
         partial_q[ins_idx]    <= ins_i.partial;
         rmw_done_q[ins_idx]   <= 1'b0;
@@ -560,6 +563,7 @@ module opd_wr_queue
       entry_cand[j]       = '0;
       entry_cand[j].valid = 1'b1;
       entry_cand[j].rmw   = rmw_wait[j];
+      entry_cand[j].scrub = scrub_q[j];
       entry_cand[j].prio  = prio[j];
       entry_cand[j].age   = (|age_q[j][AgeW-1:AgeKeyW]) ? '1 : age_q[j][AgeKeyW-1:0];
       entry_cand[j].idx   = QIdxW'(j);
@@ -763,6 +767,11 @@ module opd_wr_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rmw_picked |-> valid_q[ctl_i.wq_idx] && partial_q[ctl_i.wq_idx] &&
                    !rmw_done_q[ctl_i.wq_idx] && (!waw_q[ctl_i.wq_idx] || wdb_merge_pick));
+
+  // The old-data read of a scrub writeback carries its mark
+  a_rmw_writeback_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rmw_picked |-> pick_i.cas.tag.writeback == scrub_q[ctl_i.wq_idx]);
 
   // The write that a WDB merge reads holds a full line of the same address
   logic a_source_line;

@@ -73,7 +73,10 @@ The items below are built and run in the top-level tests.
 
 ## Measured results
 
-Every figure below comes from the target named beside it.
+Every figure below comes from the target named beside it. The synthesis,
+layout and netlist figures were taken before the old-data read of a scrub
+writeback carried its own mark, which adds one bit to each write-queue entry
+and to the read tag (`opd_wr_queue`, `opd_scheduler`, `opd_rd_path`).
 
 | Measure | Target | Result | Target of make |
 |---|---|---|---|
@@ -88,13 +91,13 @@ Every figure below comes from the target named beside it.
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 206 runs), assertions on | every run passes but the known issues below | 203 passed and the 3 known failures (`urgent_preempt_*`), in the two-core CI run on commit c95cde6 (later commits change documents only). The maintenance unit bench passed its 32 runs | `make ci` (test step), `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.2% of lines and 97.2% of branches over 206 tests, every cover point of the test plan reached, in the same CI run | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +306.6 ps, 0 failing endpoints, 1,159,399 cells, 148,233 um2, on commit 41180bd (the current RTL; later commits change comments only) | `make synth` |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +306.6 ps, 0 failing endpoints, 1,159,399 cells, 148,233 um2, on commit 41180bd | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | No path between two units within 400 ps of the clock, so none below 280 ps, with the maintenance request registered. Worst path inside one unit +306.6 ps, from the write queue to the read queue inside `opd_cmd_queue` | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 41 rows in the same CI run: 37 killed, M19 and M28 proved equivalent by eqy in the same step, M14 and M21 waived. D10 is killed by `lost_sre_credit_4x` seed 3, whose 16 executed lost SREs move the device grid past one interval; in the previous CI run it survived `lost_sre_credit_2x` seed 1, whose three lost SREs moved it by about 700 nCK | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the RTL with the configuration copies | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 81.9 minutes (4,916 s, exit 0) on commit c95cde6, beside `make netlist` on other cores. Test build and list 1,968 s, mutant step 2,939 s | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 16 of 17 pass on the current RTL, run one at a time with two to five router threads: `opd_dfi_cmd`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (peak 12.0 GB), `opd_regs`, `opd_axi_rd_split` (peak 12.3 GB), `opd_axi_wr_split`, `opd_rd_queue` (worst setup slack +42.0 ps at WC), `opd_bank_timing` (synthesized flat), `opd_scheduler` (+5.0 ps at WC, on a path from input to output), `opd_wr_queue` (peak 15.2 GB), `opd_cmd_queue`, `opd_rob` (+94.1 ps, peak 10.3 GB), `opd_alert_replay` (+153.3 ps), `opd_maint` (+594.9 ps) and `opd_wr_path` (two router threads, peak 16.4 GB). `opd_rd_path` has no result after three attempts: its detailed router was stopped for lack of memory each time, at 24.3 GB with four threads and at 24.4 GB with two, alone on the machine (global route without overflow, +31.5 ps at WC). (Microarchitecture, section 8.3) | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 (the current RTL) all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 16 of 17 pass, run one at a time with two to five router threads: `opd_dfi_cmd`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (peak 12.0 GB), `opd_regs`, `opd_axi_rd_split` (peak 12.3 GB), `opd_axi_wr_split`, `opd_rd_queue` (worst setup slack +42.0 ps at WC), `opd_bank_timing` (synthesized flat), `opd_scheduler` (+5.0 ps at WC, on a path from input to output), `opd_wr_queue` (peak 15.2 GB), `opd_cmd_queue`, `opd_rob` (+94.1 ps, peak 10.3 GB), `opd_alert_replay` (+153.3 ps), `opd_maint` (+594.9 ps) and `opd_wr_path` (two router threads, peak 16.4 GB). `opd_rd_path` has no result after three attempts: its detailed router was stopped for lack of memory each time, at 24.3 GB with four threads and at 24.4 GB with two, alone on the machine (global route without overflow, +31.5 ps at WC). (Microarchitecture, section 8.3) | `make pnr` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
 
@@ -115,9 +118,9 @@ they run and report without failing the suite.
   that rule and fail, because writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
-- `make pnr` has laid out 16 of the 17 units on the current RTL, all of
-  which pass. `opd_rd_path` has no layout after three attempts, because its
-  detailed router needs more memory than the machine has, at four threads
+- `make pnr` has laid out 16 of the 17 units, all of which pass.
+  `opd_rd_path` has no layout after three attempts, because its detailed
+  router needs more memory than the machine has, at four threads
   (24.3 GB when it was stopped) and at two (24.4 GB); its global route had
   no overflow and +31.5 ps of setup slack at WC. At 20% core utilization
   instead of 10% its global route, run outside `make pnr` with the flow
