@@ -3011,11 +3011,11 @@ The constraints are listed in the table below. Every port other than
      - 50 (setup)
    * - Input delay
      - every input except ``clk_i``, ``rst_ni`` included
-     - 150
+     - 32
      - 500
    * - Output delay
      - every output
-     - 50
+     - -32
      - 500
 
 The port delays count from the clock at the clock pin of one register of
@@ -3026,19 +3026,30 @@ insertion delay of that tree. Before CTS the reference pin has the ideal
 clock, and synthesis and placement time the ports as from the clock edge.
 After CTS it carries the propagated insertion delay of each corner, so an
 input path is left with the skew between the reference and its capturing
-flop. With the delays counted from ``clk_i``, the fast-corner insertion
-delay plus the 50 ps uncertainty exceeded the 150 ps minimum input delay,
-and hold repair buffered nearly every input. A virtual clock with a fixed
-source latency cannot follow the insertion delay from one corner to the
-other. In ``opd_wr_path`` it runs from 172 ps to 278 ps at BC and from
-281 ps to 405 ps at WC.
+flop. A virtual clock with a fixed source latency cannot follow the insertion
+delay from one corner to the other. In ``opd_wr_path`` it runs from 172 ps to
+278 ps at BC and from 281 ps to 405 ps at WC.
 
-On ``opd_wr_path``, in a check by hand after the flow's CTS commands and
-before hold repair, no
-endpoint whose worst hold path starts at a port is within 20 ps of failing
-at either corner. All 4,015 endpoints below the 20 ps hold target at BC
-(178 of them below zero) start at registers of the unit, and the repair
-in CTS adds 7,418 buffers for them.
+The minimum delays describe a flop of a neighbouring unit on the same tree,
+clocked together with the reference. Its output changes no earlier than its
+clock-to-output delay, 32.2 ps at the least for ``DFFHQNx1_ASAP7_75t_R`` in
+the fast-corner library (5 ps clock slew, smallest load), so the minimum
+input delay is 32 ps with no insertion delay added. The minimum output delay
+of -32 ps requires each output to hold its value for 32 ps after the
+reference edge, which is the input budget of the receiving unit, so the
+budgets of two connected units close. The hold requirement of the ports is
+given in section 2.1 of the Oropendola-DMC Interface Specification.
+
+The layouts of section 8.3 were made with minimum delays of 150 ps on the
+inputs and 50 ps on the outputs. The input figure counted the insertion
+delay a second time, and the output figure let an output change 50 ps before
+the edge. Their hold results at the ports therefore do not carry over to the
+current constraints, and the units need new layouts with hold repair. On
+``opd_wr_path``, in a check by hand after the flow's CTS commands and before
+hold repair, with those earlier delays, no endpoint whose worst hold path
+started at a port was within 20 ps of failing at either corner. All 4,015
+endpoints below the 20 ps hold target at BC (178 of them below zero) started
+at registers of the unit, and the repair in CTS added 7,418 buffers for them.
 
 ``rst_ni`` is timed as a data input because the integrator releases it
 synchronously. Before placement its paths are left out of the timing of

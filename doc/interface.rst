@@ -43,6 +43,27 @@ The block has one clock and one reset domain.
      - 1
      - Interrupt, level, high while any enabled ``INT_STATUS`` bit is set
 
+Every port other than ``clk_i`` is timed against the clock edge at the flops
+of the block, which are placed on the same clock tree as the SoC flops that
+drive and sample the ports. The hold requirements at the fast corner are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Hold requirement
+   * - Every input, ``rst_ni`` included
+     - Stable until 32 ps after the clock edge at the block's flops
+   * - Every output
+     - Stable until 32 ps after the clock edge at the block's flops
+
+A flop clocked together with the block's flops meets the input requirement
+with its own clock-to-output delay, which is at least 32 ps for
+``DFFHQNx1_ASAP7_75t_R`` at the fast corner. Skew between the SoC flops and
+those of the block comes off these 32 ps and must be repaired by the
+integrator.
+
 2.2 AXI4 slave ports
 --------------------
 

@@ -31,14 +31,20 @@ foreach cell [get_cells -quiet -filter "ref_name =~ DFF*" [all_registers -edge_t
 }
 set reference [get_pins [lindex [lsort $flops] 0]/CLK]
 
-# The SoC side and the PHY take the rest of the cycle
+# The SoC side and the PHY take the rest of the cycle. A flop on the same
+# tree as the reference changes its output no earlier than its fastest CLK to
+# QN (DFFHQNx1_ASAP7_75t_R in the FF library, 32.2 ps at 5 ps slew and the
+# smallest load). The reference carries the insertion delay already, so none
+# is added. Outputs are held for the same 32 ps, the input budget of the
+# receiving unit.
+set hold_min 32
 set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay  -max 500 -clock clk -reference_pin $reference $inputs
-set_input_delay  -min 150 -clock clk -reference_pin $reference $inputs
-set_output_delay -max 500 -clock clk -reference_pin $reference [all_outputs]
-set_output_delay -min 50  -clock clk -reference_pin $reference [all_outputs]
+set_input_delay  -max 500        -clock clk -reference_pin $reference $inputs
+set_input_delay  -min $hold_min  -clock clk -reference_pin $reference $inputs
+set_output_delay -max 500        -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min -$hold_min -clock clk -reference_pin $reference [all_outputs]
 
 # Reset is released synchronously by the integrator and is timed as a data
 # input before placement; the flow buffers it later
-set_input_delay  -max 500 -clock clk -reference_pin $reference [get_ports rst_ni]
-set_input_delay  -min 150 -clock clk -reference_pin $reference [get_ports rst_ni]
+set_input_delay  -max 500       -clock clk -reference_pin $reference [get_ports rst_ni]
+set_input_delay  -min $hold_min -clock clk -reference_pin $reference [get_ports rst_ni]
