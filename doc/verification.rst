@@ -607,8 +607,11 @@ build adds line coverage and each test writes its data file to ``cov/`` in
 the build folder. When ``ccache`` is installed the C++ is compiled through
 it, with the cache in ``build/ccache`` unless ``CCACHE_DIR`` is set. The
 wall time of each test is written beside its log (``.sec``), and so is its
-verdict (``.verdict``). A test passes when it exits with zero and its log
-holds its PASS line, and the verdict file holds PASS or FAIL by that rule. The limit was
+verdict (``.verdict``). A test passes when it exits with zero, its log
+holds its PASS line and the log holds no ``%Error`` or ``%Fatal`` line of the
+simulator, and the verdict file holds PASS or FAIL by that rule. The log is
+read because a list line that raises ``+verilator+error+limit`` lets a run
+go on past a failed assertion to its PASS line and exit with zero. The limit was
 raised from 1200 s after ``seq_bw`` reached it on an unloaded run of the
 list, because the two 20-interval runs need more than 1200 s of CPU each at
 ``-O0``.
@@ -2538,7 +2541,8 @@ taken.
 
 The list lines of the tests of this section carry
 ``+verilator+error+limit+1000``, because the first device model error
-otherwise stops the run before its results are printed.
+otherwise stops the run before its results are printed. An assertion failure
+or device model error still fails the run (section 7).
 
 The results of the top-level list of ``make test`` on the current RTL are
 listed in the table below. Pull-in counts come from the DFI count of this
@@ -2601,12 +2605,15 @@ is the one at the postpone limit.
        most 1 and 8 pulled in, 3 s
    * - ``alert_ref_pull_worst_2x``
      - 1, 10
-     - Pass
+     - Pass (1), fail (10)
      - No SRE, and both seeds end in the fatal stop at the 32nd lost REF of
        a rank (limit 31). Seed 1: 63 alerts, 31 and 32 REF lost, stop at
        cycle 52,551, at most 15 and 16 REF2x pulled in by the device model,
        9 s. Seed 10: 42 alerts, 32 and 10 REF lost, stop at cycle 31,894,
-       at most 15 and 2 pulled in, 6 s
+       at most 15 and 2 pulled in, 6 s. Seed 10 fails on ``a_w_held`` of
+       port 0 at cycle 32,133, because the test drops its open transfers
+       after the stop and lowers WVALID of a beat that the stopped
+       controller never takes (known issue)
    * - ``alert_ref_pull_worst_4x``
      - 1, 2
      - Pass
@@ -3438,10 +3445,11 @@ recorded line. The verdict of each row is one of the following.
    * - Verdict
      - Condition
    * - KILLED
-     - The test prints its FAIL line, or ends without a result (assertion,
-       device model error, crash, watchdog or time-out)
+     - The test prints its FAIL line, ends without a result (assertion,
+       device model error, crash, watchdog or time-out), or prints its PASS
+       line after a simulator error
    * - SURVIVED
-     - The test exits with zero and prints its PASS line
+     - The test passes by the rule of section 7
    * - NORESULT
      - Neither, or the build of the copy was stopped by a signal (for
        example out of memory) twice, which fails the run

@@ -322,7 +322,8 @@ below.
 
 Verilator stops at the first ``$error`` unless the run has
 ``+verilator+error+limit+N``. A test that raises the limit must read
-``error_count()``.
+``error_count()``, and the test runner fails any run whose log holds a
+``%Error`` line.
 
 9.6 Interpretations
 -------------------

@@ -208,8 +208,10 @@ run_one() {
   echo "$rc" > "$log.rc"
   echo $((SECONDS - start)) > "$log.sec"
 
-  # The one pass rule, which the mutant flow also reads
-  if [ "$rc" = 0 ] && grep -q "^TEST $name PASS$" "$log"; then
+  # The one pass rule, which the mutant flow also reads. A simulator error
+  # fails the run even after its PASS line, because a list line may raise the
+  # error limit, which lets a run go on past a failed assertion with exit 0.
+  if [ "$rc" = 0 ] && grep -q "^TEST $name PASS$" "$log" && ! grep -q -E '%(Error|Fatal)' "$log"; then
     echo PASS > "$log.verdict"
   else
     echo FAIL > "$log.verdict"
@@ -270,6 +272,8 @@ for line in "${tests[@]}"; do
       reason="CPU limit of ${limit} s"
     elif grep -q "^TEST $name FAIL$" "$log"; then
       reason="$(grep -m 1 '^ERROR' "$log")"
+    elif grep -q "^TEST $name PASS$" "$log"; then
+      reason="$(grep -c -E '%(Error|Fatal)' "$log") simulator errors: $(grep -m 1 -E '%(Error|Fatal)' "$log")"
     else
       reason="no result line, exit $rc: $(grep -m 1 -E '%Error|%Fatal|ERROR' "$log")"
     fi

@@ -89,7 +89,7 @@ and to the read tag (`opd_wr_queue`, `opd_scheduler`, `opd_rd_path`).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.7% and 90.0% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 206 runs), assertions on | every run passes but the known issues below | 203 passed and the 3 known failures (`urgent_preempt_*`), in the two-core CI run on commit c95cde6 (later commits change documents only). The maintenance unit bench passed its 32 runs | `make ci` (test step), `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 206 runs), assertions on | every run passes but the known issues below | 203 passed and the 3 known failures (`urgent_preempt_*`), in the two-core CI run on commit c95cde6, whose runner passed a run on its exit code and PASS line. With the log also read for simulator errors, `alert_ref_pull_worst_2x` seed 10 fails (known issue) and the other 15 runs that raise the error limit pass. The maintenance unit bench passed its 32 runs | `make ci` (test step), `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.2% of lines and 97.2% of branches over 206 tests, every cover point of the test plan reached, in the same CI run | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +306.6 ps, 0 failing endpoints, 1,159,399 cells, 148,233 um2, on commit 41180bd | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | No path between two units within 400 ps of the clock, so none below 280 ps, with the maintenance request registered. Worst path inside one unit +306.6 ps, from the write queue to the read queue inside `opd_cmd_queue` | `make synth` |
@@ -135,6 +135,11 @@ they run and report without failing the suite.
   window would count as one lost REF; this needs tRFC of `ALERT.window` + 1
   cycles or less, which no listed speed bin has, and `a_one_ref_per_window`
   checks it.
+- `alert_ref_pull_worst_2x` seed 10 fails. After the fatal stop the test
+  drops its open AXI transfers, and the testbench master lowers WVALID of a
+  beat that the stopped controller never takes, which `a_w_held` of port 0
+  reports. The fault is in the testbench, not in the controller, and the
+  other fatal-stop runs had no W beat waiting at the stop.
 - The hold check of the layouts keeps 20 ps of the 50 ps clock uncertainty,
   because the cycle jitter cancels between launch and capture of one edge.
 - The unit layouts on record were made with minimum port delays of 150 ps
