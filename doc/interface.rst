@@ -43,6 +43,27 @@ The block has one clock and one reset domain.
      - 1
      - Interrupt, level, high while any enabled ``INT_STATUS`` bit is set
 
+Every port other than ``clk_i`` is timed against the clock edge at the flops
+of the block, which are placed on the same clock tree as the SoC flops that
+drive and sample the ports. The hold requirements at the fast corner are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Hold requirement
+   * - Every input, ``rst_ni`` included
+     - Stable until 32 ps after the clock edge at the block's flops
+   * - Every output
+     - Stable until 32 ps after the clock edge at the block's flops
+
+A flop clocked together with the block's flops meets the input requirement
+with its own clock-to-output delay, which is at least 32 ps for
+``DFFHQNx1_ASAP7_75t_R`` at the fast corner. Skew between the SoC flops and
+those of the block comes off these 32 ps and must be repaired by the
+integrator.
+
 2.2 AXI4 slave ports
 --------------------
 
@@ -1536,13 +1557,15 @@ with both kinds of error adds to both counters and sets both interrupt bits.
 The log takes one entry per line, with the syndrome of the lowest failing code
 word and ``ue`` set when any code word of the line is uncorrectable.
 
-A code word corrected by the scrubber is counted once in ``ECC_CE_CNT``. The
-controller keeps the line of the latest scrub read that raised a correctable
-event. The first read of that line's old data for a partial write (section
-6.3) to return afterwards, which is normally the one made by the scrub
-writeback, counts no corrected word, because it finds the errors that the
-scrub read has counted. An uncorrectable word in that read is reported as
-usual. A read lost in an alert does not count as the first.
+A code word corrected by the scrubber is counted once in ``ECC_CE_CNT``, by
+the scrub read. The scrub writeback is a partial write with no byte enabled,
+and its request marks its own old-data read (section 6.3), which counts no
+corrected word because it finds the errors that the scrub read has counted.
+The mark stays with that read when an alert replays it and when the old data
+is merged from a queued full write of the line. Every other read of the line,
+including a demand read and the old-data read of a partial write from a port,
+counts its corrected words as usual. An uncorrectable word is counted in
+every read, the writeback's own included.
 
 The alert sample S is a cycle in which a phase of ``dfi_alert_n_i`` is low
 after a cycle in which every phase was high. With W the value of
