@@ -488,8 +488,8 @@ The tests are listed below.
        threshold. The least write and read margins are printed with their
        latency and bound
    * - ``read_bound_urgent``
-     - The settings of ``write_bound_urgent``. Port 2 keeps eight one-line
-       reads open with no gaps and RREADY always high, while ports 0, 1 and
+     - The settings of ``write_bound_urgent``. Port 2 keeps 16 one-line
+       reads open (``+STREAM_OPEN``) with no gaps and RREADY always high, while ports 0, 1 and
        3 run the random load with 20% writes and 10% of the bursts above the
        threshold
      - Every normal read within its bound of section 3.4. At least 1000

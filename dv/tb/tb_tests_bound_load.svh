@@ -151,8 +151,9 @@ endtask
 // read_bound_urgent
 // =============================================================================
 
-// Port 2 keeps eight one-line urgent reads open, with no gaps and R always
-// ready, while the other ports run the random load with 20% writes
+// Port 2 keeps 16 one-line urgent reads open (+STREAM_OPEN), with no gaps
+// and R always ready, while the other ports run the random load with 20%
+// writes
 task automatic test_read_bound_urgent();
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -160,8 +161,10 @@ task automatic test_read_bound_urgent();
   tb_axi_txn           txn;
   int                  cycles;
   int                  stream;
+  int                  stream_open;
 
   max_cycles = 600_000;
+  if (!$value$plusargs("STREAM_OPEN=%d", stream_open)) stream_open = 16;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 24_000;
   settings = bound_load_settings(!$test$plusargs("RESET_AGES"));
   start(ddr4_3200(), settings);
@@ -178,7 +181,7 @@ task automatic test_read_bound_urgent();
       txn = load_burst(p, 10, 15);
       if (txn != null) master[p].submit(txn);
     end
-    if (master[2].outstanding() < 8) begin
+    if (master[2].outstanding() < stream_open) begin
       line = pages[rng.below(pages.size())] + 30'(rng.below(64));
       master[2].submit(line_txn(1'b0, line, '0, '1, 8'(rng.below(4))));
       stream++;
