@@ -5,46 +5,46 @@
 module opd_init_seq
   import opd_pkg::*;
 (
-  input  logic                clk_i,
-  // rst_ni also disables the assertions, which Verilator counts as a synchronous use
-  // verilator lint_off SYNCASYNCNET
-  input  logic                rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  input  opd_cfg_t            cfg_i,
+    input logic     clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic     rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input opd_cfg_t cfg_i,
 
-  // Power-up sequence
-  input  logic                init_start_i,
-  output logic                init_busy_o,
-  output logic                init_done_o,
-  output opd_mcmd_t           init_cmd_o,
-  output logic [MaxRanks-1:0] init_cke_o,
-  output logic                init_reset_n_o,
-  output logic                dfi_init_start_o,
-  input  logic                dfi_init_complete_i,
+    // Power-up sequence
+    input  logic                     init_start_i,
+    output logic                     init_busy_o,
+    output logic                     init_done_o,
+    output opd_mcmd_t                init_cmd_o,
+    output logic      [MaxRanks-1:0] init_cke_o,
+    output logic                     init_reset_n_o,
+    output logic                     dfi_init_start_o,
+    input  logic                     dfi_init_complete_i,
 
-  // Run-time mode-register write
-  input  logic                mrs_valid_i,
-  input  opd_mcmd_t           mrs_cmd_i,
-  input  logic                mrs_chan_i,
-  output logic                mrs_done_o,
-  output logic                mrs_record_o,
-  output logic                mrs_switch_o,
-  output opd_mcmd_t           mnt_req_o,
-  output logic [MaxRanks-1:0] mnt_hold_o,
-  input  logic                mnt_gnt_i,
+    // Run-time mode-register write
+    input  logic                     mrs_valid_i,
+    input  opd_mcmd_t                mrs_cmd_i,
+    input  logic                     mrs_chan_i,
+    output logic                     mrs_done_o,
+    output logic                     mrs_record_o,
+    output logic                     mrs_switch_o,
+    output opd_mcmd_t                mnt_req_o,
+    output logic      [MaxRanks-1:0] mnt_hold_o,
+    input  logic                     mnt_gnt_i,
 
-  // Quiet bus and DFI updates
-  output logic                quiesce_req_o,
-  input  logic                quiesce_ack_i,
-  input  logic                rd_idle_i,
-  output logic                dfi_ctrlupd_req_o,
-  input  logic                dfi_ctrlupd_ack_i,
-  input  logic                dfi_phyupd_req_i,
-  // Every PHY update type is served the same way
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic [1:0]          dfi_phyupd_type_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic                dfi_phyupd_ack_o
+    // Quiet bus and DFI updates
+    output logic       quiesce_req_o,
+    input  logic       quiesce_ack_i,
+    input  logic       rd_idle_i,
+    output logic       dfi_ctrlupd_req_o,
+    input  logic       dfi_ctrlupd_ack_i,
+    input  logic       dfi_phyupd_req_i,
+    // Every PHY update type is served the same way
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [1:0] dfi_phyupd_type_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       dfi_phyupd_ack_o
 );
 
   // ===========================================================================
@@ -131,66 +131,70 @@ module opd_init_seq
     endcase
   endfunction
 
-  init_state_e              init_state_q;
-  init_state_e              init_state_d;
-  wait_t                    init_wait_q;
-  wait_t                    init_wait_d;
-  logic [StepW-1:0]         step_q;
-  logic [StepW-1:0]         step_d;
-  logic [RankW-1:0]         rank_q;
-  logic [RankW-1:0]         rank_d;
-  opd_mcmd_t                init_cmd_q;
-  opd_mcmd_t                init_cmd_d;
-  logic [MaxRanks-1:0]      configured_ranks;
-  logic                     last_rank;
-  logic [2:0]               step_mr;
-  wait_t                    mrd_gap;
-  wait_t                    mod_gap;
-  wait_t                    zq_gap;
-  wait_t                    xpr_gap;
+  init_state_e                 init_state_q;
+  init_state_e                 init_state_d;
+  wait_t                       init_wait_q;
+  wait_t                       init_wait_d;
+  logic        [    StepW-1:0] step_q;
+  logic        [    StepW-1:0] step_d;
+  logic        [    RankW-1:0] rank_q;
+  logic        [    RankW-1:0] rank_d;
+  opd_mcmd_t                   init_cmd_q;
+  opd_mcmd_t                   init_cmd_d;
+  logic        [ MaxRanks-1:0] configured_ranks;
+  logic                        last_rank;
+  logic        [          2:0] step_mr;
+  wait_t                       mrd_gap;
+  wait_t                       mod_gap;
+  wait_t                       zq_gap;
+  wait_t                       xpr_gap;
 
-  mrs_state_e               mrs_state_q;
-  mrs_state_e               mrs_state_d;
-  opd_mcmd_t                mrs_cmd_q;
-  logic [TimW:0]            mrs_wait_q;
-  logic [TimW:0]            mrs_wait_d;
-  logic [MaxRanks-1:0]      mrs_rank_bit;
-  logic                     mrs_chan_q;
-  logic [RankW-1:0]         mrs_rank_q;
-  logic [RankW-1:0]         mrs_rank_d;
-  logic                     mrs_last_rank;
-  logic                     chan_active;
-  logic                     chan_quiesce_q;
-  logic [CalmW-1:0]         calm_q;
-  logic                     drained;
+  mrs_state_e                  mrs_state_q;
+  mrs_state_e                  mrs_state_d;
+  opd_mcmd_t                   mrs_cmd_q;
+  logic        [       TimW:0] mrs_wait_q;
+  logic        [       TimW:0] mrs_wait_d;
+  logic        [ MaxRanks-1:0] mrs_rank_bit;
+  logic                        mrs_chan_q;
+  logic        [    RankW-1:0] mrs_rank_q;
+  logic        [    RankW-1:0] mrs_rank_d;
+  logic                        mrs_last_rank;
+  logic                        chan_active;
+  logic                        chan_quiesce_q;
+  logic        [    CalmW-1:0] calm_q;
+  logic                        drained;
 
-  upd_state_e               upd_state_q;
-  upd_state_e               upd_state_d;
-  logic [IntervalW-1:0]     interval_q;
-  logic [IntervalW-1:0]     interval_next;
-  logic                     ctrlupd_due_q;
-  logic                     ctrlupd_ack_seen_q;
-  logic [UpdCountW-1:0]     ctrlupd_count_q;
-  logic                     ctrlupd_timeout;
-  logic                     quiesce_req_q;
-  logic                     ctrlupd_req_q;
-  logic                     phyupd_ack_q;
+  upd_state_e                  upd_state_q;
+  upd_state_e                  upd_state_d;
+  logic        [IntervalW-1:0] interval_q;
+  logic        [IntervalW-1:0] interval_next;
+  logic                        ctrlupd_due_q;
+  logic                        ctrlupd_ack_seen_q;
+  logic        [UpdCountW-1:0] ctrlupd_count_q;
+  logic                        ctrlupd_timeout;
+  logic                        quiesce_req_q;
+  logic                        ctrlupd_req_q;
+  logic                        phyupd_ack_q;
 
   // ===========================================================================
   // Power-up sequence
   // ===========================================================================
 
   assign configured_ranks = {cfg_q.map.two_ranks, 1'b1};
-  assign last_rank        = (rank_q == RankW'(1)) || !cfg_q.map.two_ranks;
-  assign step_mr          = mr_of_step(step_q);
+  assign last_rank = (rank_q == RankW'(1)) || !cfg_q.map.two_ranks;
+  assign step_mr = mr_of_step(step_q);
 
   assign mrd_gap = wait_load(nck_cycles(TimLongW'(cfg_q.tim.mrd)));
   assign mod_gap = wait_load(nck_cycles(TimLongW'(cfg_q.tim.mod)));
   assign xpr_gap = wait_load(nck_cycles(cfg_q.tim.xpr));
 
   // The DLL reset of MR0 needs tDLLK, which equals tXSDLL
-  assign zq_gap  = wait_load((cfg_q.tim.zqinit > cfg_q.tim.xsdll) ? nck_cycles(cfg_q.tim.zqinit) :
-                                                                    nck_cycles(cfg_q.tim.xsdll));
+  assign zq_gap = wait_load(
+      (cfg_q.tim.zqinit > cfg_q.tim.xsdll) ? nck_cycles(
+          cfg_q.tim.zqinit
+      ) : nck_cycles(
+          cfg_q.tim.xsdll)
+  );
 
   always_comb begin
     init_state_d = init_state_q;
@@ -292,11 +296,11 @@ module opd_init_seq
     end
   end
 
-  assign init_busy_o      = !(init_state_q inside {InitIdle, InitDone});
-  assign init_done_o      = (init_state_q == InitDone);
-  assign init_cmd_o       = init_cmd_q;
+  assign init_busy_o = !(init_state_q inside {InitIdle, InitDone});
+  assign init_done_o = (init_state_q == InitDone);
+  assign init_cmd_o = init_cmd_q;
   assign dfi_init_start_o = (init_state_q == InitPhy);
-  assign init_reset_n_o   = !(init_state_q inside {InitIdle, InitPhy, InitResetLow});
+  assign init_reset_n_o = !(init_state_q inside {InitIdle, InitPhy, InitResetLow});
   assign init_cke_o       = (init_state_q inside {InitIdle, InitPhy, InitResetLow, InitCkeLow}) ?
                             '0 : configured_ranks;
 
@@ -402,9 +406,9 @@ module opd_init_seq
       mrs_rank_q     <= '0;
       chan_quiesce_q <= 1'b0;
     end else begin
-      mrs_state_q    <= mrs_state_d;
-      mrs_wait_q     <= mrs_wait_d;
-      mrs_rank_q     <= mrs_rank_d;
+      mrs_state_q <= mrs_state_d;
+      mrs_wait_q <= mrs_wait_d;
+      mrs_rank_q <= mrs_rank_d;
       chan_quiesce_q <= mrs_chan_q &&
                         (mrs_state_d inside {MrsDrain, MrsPrea, MrsIssue, MrsWait, MrsSwitch, MrsSettle});
       if (mrs_state_q == MrsIdle) begin

@@ -222,7 +222,7 @@ module opd_scheduler
                   stalled_q);
 
     mode_stay = 1'b1;
-    stay_max  = 1'b1;
+    stay_max = 1'b1;
     if (!cand_i.wr_any) begin
       mode_stay = 1'b0;
     end else if (cand_i.rd_any && !slot_hold) begin
@@ -353,7 +353,7 @@ module opd_scheduler
       unique case (cas_op[c])
         QopRead: begin
           cas_ok[c] = !write_pick && ready_i.rd[bank] && bank_free && !held[cas_cand[c].daddr.rank];
-          dir       = 1'b1;
+          dir = 1'b1;
         end
         QopRmw: begin
           cas_ok[c] = (credit_q != '0) &&
@@ -477,7 +477,7 @@ module opd_scheduler
       rmw = BuiltGroups + group;
       wr  = 2 * BuiltGroups + group;
       for (int j = 0; j < WrqDepth; j++) begin
-        wr_hot[j]  |= cas_sel[wr] && (cas_cand[wr].idx == QIdxW'(j));
+        wr_hot[j] |= cas_sel[wr] && (cas_cand[wr].idx == QIdxW'(j));
         rmw_hot[j] |= cas_sel[rmw] && (cas_cand[rmw].idx == QIdxW'(j));
         src_hot[j] |= cas_sel[rmw] && from_wdb[rmw] && (cas_cand[rmw].widx == QIdxW'(j));
       end
@@ -715,8 +715,8 @@ module opd_scheduler
               (pre_sel[BuiltGroups+group] && (miss_cand[BuiltGroups+group].daddr.ba == BaW'(a)));
         end
 
-        cas_hot.rd_rank[r]   |= rd_sel || rmw_sel;
-        cas_hot.wr_rank[r]   |= wr_sel;
+        cas_hot.rd_rank[r] |= rd_sel || rmw_sel;
+        cas_hot.wr_rank[r] |= wr_sel;
         miss_hot.act_rank[r] |= act_sel[group] || act_sel[BuiltGroups+group];
       end
     end
