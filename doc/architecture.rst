@@ -1162,10 +1162,33 @@ of a registered request keeps its hold up and stays in the state that made
 the offer until the request is granted or replaced (section 5.5).
 ``quiesce_req`` stops every queue command, and
 ``quiesce_ack`` is raised once every issued CAS has finished its data
-transfer.
+transfer. ``upd_hold`` stops every command source except ``init_cmd`` and a
+recovery in progress, which are the maintenance grants, the queue and page
+timer PRE and the queue ACT and CAS. ``cmd_quiet`` is high while the issue
+register holds no command, so no command is on its way to the DFI.
+``data_idle`` is ``quiesce_ack`` without the request term, and
+``STATUS.quiesced`` is ``data_idle`` with both queues empty.
+
+A controller or PHY update runs in three phases in ``opd_init_seq``. In the
+flush phase ``ref_flush`` makes every awake rank issue its owed refreshes
+as if it were quiet, while the queues keep issuing to the other ranks. Once
+``ref_clear`` shows no owed refresh on an awake rank, ``upd_hold`` and
+``quiesce_req`` rise together. The handshake (``dfi_ctrlupd_req_o`` or
+``dfi_phyupd_ack_o``) rises once ``quiesce_ack`` and ``rd_idle`` are high
+and ``cmd_quiet`` has been high under the hold for more than
+``ALERT.window`` cycles. The issue register and the DFI output register are
+then empty, and no command of the window can still raise an alert and start
+a recovery. The hold falls with the handshake. A PHY request that falls
+during the flush or the drain ends the update without an acknowledge.
+Because the hold also stops power-down and self-refresh entry and exit, CKE
+does not change during the handshake. A rank in power-down or self-refresh
+stays there, and one whose exit or entry is offered waits for the end of
+the update.
 
 A channel-wide MRS holds every configured rank and raises ``quiesce_req``
-from its own state, after any controller or PHY update has finished. It
+from its own state, after any controller or PHY update has finished, and no
+update starts until it ends. Unlike an update it keeps the maintenance
+grants, so refreshes go on between its steps. It
 leaves the drain once ``quiesce_ack`` and ``rd_idle`` (no line in the read
 path) are high and ``quiesce_ack`` has stayed high for more than
 ``ALERT.window`` cycles since its last command, so no command issued under
@@ -1292,7 +1315,8 @@ self-refresh entry requires (section 5.4).
 
 A non-forced sequence ends as soon as the rank stops being quiet. A request
 that arrives during a refresh sequence therefore waits for at most the tRFC
-of the REF already issued.
+of the REF already issued. While ``ref_flush_i`` is high an owed refresh is
+issued whether or not the rank is quiet (section 4.7).
 
 Alerts make the device's own count uncertain. A REF lost to an alert may or
 may not have been executed, and recovery does not replay it. It counts as
@@ -1778,6 +1802,15 @@ The ports of ``opd_maint`` are listed in the table below.
      - in
      - 2
      - Hold of the run-time MRS source (``mnt_hold[1]``)
+   * - ``ref_flush_i``
+     - in
+     - 1
+     - An update waits for the owed refreshes, which every awake rank then
+       issues as if it were quiet
+   * - ``ref_clear_o``
+     - out
+     - 1
+     - No rank outside self-refresh owes a refresh
    * - ``lost_mark_i``
      - in
      - 1
@@ -2473,8 +2506,11 @@ is set when it rises. The log outputs are captured by ``opd_regs`` in ``ALERT_LO
   such a rank does not count as in self-refresh.
 * ``opd_maint`` does not see a re-entry into power-down sent by recovery. It
   keeps the state it had at the mark, which matches the restored state.
-* A controller update or PHY update acknowledge during recovery is not
-  blocked by this unit.
+* An update waits for a recovery in progress, because ``quiesce_ack`` stays
+  low during it. An alert during the handshake is not expected, because no
+  command was issued in the ``ALERT.window`` cycles before it. Its recovery
+  would drive commands while the handshake is high, and
+  ``a_no_command_in_update`` in ``opd_top`` reports it.
 * A replayed write CAS reads its WDB word again, and ``wdb_read_done`` then
   pulses once more for the same entry.
 * A rank whose SRE was dropped pulls in fewer refreshes until reset, by one

@@ -704,10 +704,11 @@ urgent requests cannot cut short.
        cycles apart while ``ZQ.enable`` is set. ``tRFC`` is taken in
        controller cycles for the current refresh mode
    * - Controller update
-     - ``dfi_ctrlupd_req_o`` rises at most 32 cycles after each multiple of
-       ``CTRLUPD.interval`` counted from the end of initialization (or from
-       setting ``CTRLUPD.enable``), unless a PHY update is in progress at that
-       time
+     - ``dfi_ctrlupd_req_o`` rises at most ``ALERT.window`` + 32 cycles after
+       each multiple of ``CTRLUPD.interval`` counted from the end of
+       initialization (or from setting ``CTRLUPD.enable``), plus ``tRP`` and
+       one ``tRFC`` for each REF owed at that time by the rank that owes the
+       most (section 7.6), unless a PHY update is in progress at that time
    * - Scrub read
      - A due scrub read is never skipped. It is a read of the scrub class,
        with the normal read bound taken with ``AGE.scrub``, so the scrubber
@@ -741,13 +742,15 @@ holds another row that the write slot has just written.
 
 This leaves 55 cycles for three other queued urgent lines, tFAW and an aged
 scrub read. A ZQCS slot adds the wait for PREA, ``tRP`` and ``tZQCS`` (11 + 6
-+ 32 = 49 cycles), and a controller update adds the quiesce (up to 12 cycles)
-and the handshake, whose length the PHY decides. Either one on top of a write
-slot leaves too little for other urgent reads, so they are counted like a
-refresh. An urgent read whose interval from AR to last R contains a ZQCS to
-its rank may take 64 cycles more, and one whose interval overlaps a
-controller or PHY update may take 32 cycles more than the time that
-``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high.
++ 32 = 49 cycles), and a controller update adds the drain of section 7.6 (up
+to ``ALERT.window`` + 14 cycles) and the handshake, whose length the PHY
+decides. Either one on top of a write slot leaves too little for other urgent
+reads, so they are counted like a refresh. An urgent read whose interval from
+AR to last R contains a ZQCS to its rank may take 64 cycles more, and one
+whose interval overlaps a controller or PHY update may take ``ALERT.window``
++ 34 cycles more than the time that ``dfi_ctrlupd_req_o`` or
+``dfi_phyupd_ack_o`` is high. The REF commands that an update issues first
+to the ranks that owe them count like any other REF.
 
 An alert recovery (section 9) halts issue, and a read whose CAS falls in the
 window is sent again after the rank has been precharged and its row
@@ -955,7 +958,9 @@ hold DRAM clock cycles (nCK).
    * - 0x008
      - ``STATUS``
      - ``init_busy`` 0, ``init_done`` 1, ``locked`` 2, ``fatal`` 3,
-       ``mrs_busy`` 4, ``quiesced`` 5, ``rank_sleep`` 9:8 (read only)
+       ``mrs_busy`` 4, ``quiesced`` 5, ``rank_sleep`` 9:8 (read only).
+       ``quiesced`` is set while no request is queued or being replayed and
+       no issued CAS has data in flight, whatever the update handshakes
      - 
    * - 0x010
      - ``TIM0``
@@ -1373,6 +1378,11 @@ of the mode, beside the time of the alert recoveries. The extras are counted
 like any other REF but do not count toward the refresh schedule. In 1x mode
 no extra REF is issued.
 
+Before a controller or PHY update holds the bus, every awake rank receives
+the REF commands it owes, and a REF that falls due while the update holds
+the bus is postponed. The longest update that keeps every device within the
+postpone limit is given in section 7.6.
+
 With enough lost REF commands or lost SREs, a rank postpones its refreshes
 to make room for the REF that the device may have executed, and it may enter
 self-refresh with refreshes owed, which it issues after SRX. No device is
@@ -1396,14 +1406,72 @@ meanwhile.
 7.6 Controller and PHY updates
 ------------------------------
 
-When ``CTRLUPD.enable`` is set, the controller requests a quiet bus every
-``CTRLUPD.interval`` cycles once initialization has completed, and then raises
-``dfi_ctrlupd_req_o``. If the PHY raises ``dfi_ctrlupd_ack_i``, the request is
-held until the acknowledge falls. Otherwise it is dropped after 16 cycles. A
-``dfi_phyupd_req_i`` is served ahead of a pending controller update. The
-controller quiets the bus, raises ``dfi_phyupd_ack_o`` and holds it until the
-PHY drops its request. The queues issue no command while either update is
-in progress.
+When ``CTRLUPD.enable`` is set, the controller starts a controller update
+every ``CTRLUPD.interval`` cycles once initialization has completed. A
+``dfi_phyupd_req_i`` starts a PHY update, which is served ahead of a pending
+controller update. Both run the steps below.
+
+1. Every rank that is not in self-refresh receives the REF commands it owes,
+   whether or not requests are queued for it. The other ranks go on with
+   their requests meanwhile.
+2. Every command source is held. These are the queue commands, the PRE of
+   the page timer, REF, ZQCS, power-down and self-refresh entry and exit,
+   and run-time MRS. The controller waits until every issued write burst has
+   been driven and every issued read has returned through the read path,
+   and then for ``ALERT.window`` + 1 cycles with no command issued.
+3. The controller raises ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o``. The
+   controller update request is held until ``dfi_ctrlupd_ack_i`` falls, or
+   dropped after 16 cycles if the PHY does not raise it. The PHY update
+   acknowledge is held until the PHY drops its request.
+4. The held commands are issued from the cycle after the fall.
+
+From the rise of ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` to its fall,
+every chip select is high, ``dfi_wrdata_en_o`` and ``dfi_rddata_en_o`` are
+low and CKE does not change. A rank in power-down or self-refresh stays
+there. A PHY request that falls before the acknowledge ends the update
+without one. An update waits for the end of an alert recovery and of a
+channel-wide MRS (section 7.4), and neither starts during step 3, because no
+command was issued in the window of an alert. Every value of
+``dfi_phyupd_type_i`` is served the same way.
+
+Step 1 takes ``tRP`` and one ``tRFC`` for each REF owed, and a rank owes up
+to 8, 16 or 32 of them in 1x, 2x and 4x mode while requests keep it busy.
+The acknowledge can therefore follow the PHY request by up to 1,120, 1,664
+or 2,048 cycles at the reset timings, plus the drain of step 2, and the
+response time that the PHY allows must cover this.
+
+A REF that falls due during step 3 is postponed and owed, and it is issued
+after the handshake under the rules of section 7.5. Every rank starts step 3 with at most one refresh owed, the one that
+can fall due during step 2, so a handshake of up to L - 1 refresh intervals
+of the mode keeps every device within the postpone limit L of section 7.5.
+The longest handshake that the controller tolerates is listed in the table
+below, with the cycles at the reset value of ``TIM5.refi``. A rank with REF
+commands of uncertain execution (section 7.5) can start step 3 with more
+refreshes postponed, up to its owed floor, and then tolerates that many
+intervals less.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``REF.mode``
+     - Longest handshake
+     - Cycles
+   * - 1x
+     - 7 tREFI
+     - 21,840
+   * - 2x
+     - 15 tREFI/2
+     - 23,400
+   * - 4x
+     - 31 tREFI/4
+     - 24,180
+
+The PHY must keep ``dfi_ctrlupd_ack_i``, and every PHY update type, within
+this time. A longer handshake is a protocol error of the PHY. The interval
+tick that takes a rank past the postpone limit is then a refresh overrun,
+the controller takes the fatal stop of section 9 and issues no further
+command, and it follows the handshake to its end as usual. A later PHY
+request is not acknowledged.
 
 7.7 DFI low power
 -----------------

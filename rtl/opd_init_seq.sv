@@ -37,6 +37,10 @@ module opd_init_seq
     output logic       quiesce_req_o,
     input  logic       quiesce_ack_i,
     input  logic       rd_idle_i,
+    output logic       upd_hold_o,
+    input  logic       cmd_quiet_i,
+    output logic       ref_flush_o,
+    input  logic       ref_clear_i,
     output logic       dfi_ctrlupd_req_o,
     input  logic       dfi_ctrlupd_ack_i,
     input  logic       dfi_phyupd_req_i,
@@ -102,8 +106,10 @@ module opd_init_seq
 
   typedef enum logic [2:0] {
     UpdIdle,
+    UpdCtrlFlush,
     UpdCtrlQuiesce,
     UpdCtrlReq,
+    UpdPhyFlush,
     UpdPhyQuiesce,
     UpdPhyAck
   } upd_state_e;
@@ -173,6 +179,10 @@ module opd_init_seq
   logic        [UpdCountW-1:0] ctrlupd_count_q;
   logic                        ctrlupd_timeout;
   logic                        quiesce_req_q;
+  logic                        upd_hold_q;
+  logic                        ref_flush_q;
+  logic        [    CalmW-1:0] upd_calm_q;
+  logic                        upd_drained;
   logic                        ctrlupd_req_q;
   logic                        phyupd_ack_q;
 
@@ -469,7 +479,7 @@ module opd_init_seq
       end else begin
         interval_q <= interval_next;
       end
-      if (upd_state_q == UpdCtrlQuiesce) begin
+      if (upd_state_q == UpdCtrlFlush) begin
         ctrlupd_due_q <= 1'b0;
       end
     end
@@ -478,7 +488,24 @@ module opd_init_seq
   // A PHY that never acknowledges gets the request for a fixed 16 cycles
   assign ctrlupd_timeout = !ctrlupd_ack_seen_q && !dfi_ctrlupd_ack_i && (ctrlupd_count_q == '1);
 
-  // The PHY request is served first, because the PHY bounds its wait.
+  // Cycles with every source held, no command in the issue register and no
+  // data in flight. The handshake waits past the alert window, so no alert
+  // recovery can start while it is high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_calm_q <= '0;
+    end else if (!upd_hold_q || !quiesce_ack_i || !cmd_quiet_i) begin
+      upd_calm_q <= '0;
+    end else if (upd_calm_q != '1) begin
+      upd_calm_q <= upd_calm_q + 1'b1;
+    end
+  end
+
+  assign upd_drained = quiesce_ack_i && rd_idle_i && (upd_calm_q > CalmW'(cfg_q.feat.alert_window));
+
+  // The PHY request is served first, because the PHY bounds its wait. Every
+  // owed REF is issued before the bus is held, so a long update starts with
+  // the whole postpone limit ahead of it.
   always_comb begin
     upd_state_d = upd_state_q;
     case (upd_state_q)
@@ -486,14 +513,20 @@ module opd_init_seq
         if (chan_active) begin
           upd_state_d = UpdIdle;
         end else if (init_done_o && dfi_phyupd_req_i) begin
-          upd_state_d = UpdPhyQuiesce;
+          upd_state_d = UpdPhyFlush;
         end else if (ctrlupd_due_q) begin
+          upd_state_d = UpdCtrlFlush;
+        end
+      end
+
+      UpdCtrlFlush: begin
+        if (ref_clear_i) begin
           upd_state_d = UpdCtrlQuiesce;
         end
       end
 
       UpdCtrlQuiesce: begin
-        if (quiesce_ack_i) begin
+        if (upd_drained) begin
           upd_state_d = UpdCtrlReq;
         end
       end
@@ -504,10 +537,18 @@ module opd_init_seq
         end
       end
 
+      UpdPhyFlush: begin
+        if (!dfi_phyupd_req_i) begin
+          upd_state_d = UpdIdle;
+        end else if (ref_clear_i) begin
+          upd_state_d = UpdPhyQuiesce;
+        end
+      end
+
       UpdPhyQuiesce: begin
         if (!dfi_phyupd_req_i) begin
           upd_state_d = UpdIdle;
-        end else if (quiesce_ack_i) begin
+        end else if (upd_drained) begin
           upd_state_d = UpdPhyAck;
         end
       end
@@ -528,11 +569,15 @@ module opd_init_seq
       ctrlupd_ack_seen_q <= 1'b0;
       ctrlupd_count_q    <= '0;
       quiesce_req_q      <= 1'b0;
+      upd_hold_q         <= 1'b0;
+      ref_flush_q        <= 1'b0;
       ctrlupd_req_q      <= 1'b0;
       phyupd_ack_q       <= 1'b0;
     end else begin
       upd_state_q   <= upd_state_d;
-      quiesce_req_q <= (upd_state_d != UpdIdle);
+      quiesce_req_q <= (upd_state_d inside {UpdCtrlQuiesce, UpdCtrlReq, UpdPhyQuiesce, UpdPhyAck});
+      upd_hold_q    <= (upd_state_d inside {UpdCtrlQuiesce, UpdCtrlReq, UpdPhyQuiesce, UpdPhyAck});
+      ref_flush_q   <= (upd_state_d inside {UpdCtrlFlush, UpdPhyFlush});
       ctrlupd_req_q <= (upd_state_d == UpdCtrlReq);
       phyupd_ack_q  <= (upd_state_d == UpdPhyAck);
       if (upd_state_q == UpdCtrlReq) begin
@@ -546,6 +591,8 @@ module opd_init_seq
   end
 
   assign quiesce_req_o     = quiesce_req_q || chan_quiesce_q;
+  assign upd_hold_o        = upd_hold_q;
+  assign ref_flush_o       = ref_flush_q;
   assign dfi_ctrlupd_req_o = ctrlupd_req_q;
   assign dfi_phyupd_ack_o  = phyupd_ack_q;
 
@@ -616,7 +663,11 @@ module opd_init_seq
 
   a_update_quiesced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dfi_ctrlupd_req_o || dfi_phyupd_ack_o |-> quiesce_req_o);
+    dfi_ctrlupd_req_o || dfi_phyupd_ack_o |-> quiesce_req_o && upd_hold_o);
+
+  a_update_after_calm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(dfi_ctrlupd_req_o || dfi_phyupd_ack_o) |-> $past(upd_drained) && $past(upd_hold_o));
 
   a_one_update :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,10 @@ module opd_maint
     input logic                urgent_pending_i,
     input logic [MaxRanks-1:0] mrs_hold_i,
 
+    // DFI update
+    input  logic ref_flush_i,
+    output logic ref_clear_o,
+
     // Alert recovery
     input logic lost_mark_i,
     input logic replay_busy_i,
@@ -152,6 +156,7 @@ module opd_maint
         .mrs_hold_i      (mrs_hold_i[r]),
         .mr3_write_i     (mr3_write_q[r]),
         .lp_clear_i      (lp_clear),
+        .flush_i         (ref_flush_i),
         .lost_mark_i     (lost_mark_i),
         .replay_busy_i   (replay_busy_i),
         .owed_i          (owed[r]),
@@ -181,6 +186,9 @@ module opd_maint
     assign offer[r] = (rank_cmd[r] != McNone);
     assign gnt[r]   = mnt_gnt_i && (req_q.rank == RankW'(r));
   end
+
+  // A rank in self-refresh keeps its debt until SRX, so only awake ranks count
+  assign ref_clear_o = ((owed & enable & ~rank_self_refresh_o) == '0);
 
   // Refresh overrun of any rank, to the fatal stop of alert recovery
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -22,6 +22,7 @@ module opd_maint_rank
     input logic mrs_hold_i,
     input logic mr3_write_i,
     input logic lp_clear_i,
+    input logic flush_i,
 
     // Alert recovery
     input logic lost_mark_i,
@@ -92,6 +93,7 @@ module opd_maint_rank
   logic                     refreshed_q;
   logic        [ IdleW-1:0] idle_q;
   logic                     quiet;
+  logic                     ref_now;
   logic                     pull_in;
   logic                     pd_want;
   logic                     sr_ready;
@@ -143,6 +145,9 @@ module opd_maint_rank
   end
 
   assign quiet = !rank_pending_i && !urgent_pending_i && !mrs_hold_i;
+
+  // A pending DFI update takes every owed REF first, busy or not
+  assign ref_now = owed_i && (quiet || flush_i);
   assign pull_in = quiet && pull_ok_i && (idle_q >= PullInIdle) &&
       (credit_room_q || !cfg_i.pwr.sr_en);
   assign pd_want = quiet && cfg_i.pwr.pd_en && (idle_q >= cfg_i.pwr.pd_idle);
@@ -320,7 +325,7 @@ module opd_maint_rank
   always_comb begin
     if (extra_ready) begin
       closed_next = RankExit;
-    end else if (forced_i || (quiet && owed_i)) begin
+    end else if (forced_i || ref_now) begin
       closed_next = RankRef;
     end else if (zq_want) begin
       closed_next = RankZq;
@@ -354,7 +359,7 @@ module opd_maint_rank
         end else if (forced_i || extra_ready) begin
           state_d = RankHold;
           job_d   = JobRefresh;
-        end else if ((quiet && (owed_i || zq_due_i)) || zq_slot) begin
+        end else if (ref_now || (quiet && zq_due_i) || zq_slot) begin
           state_d = RankHold;
           job_d   = JobRefresh;
         end else if (sr_want || sr_pad) begin

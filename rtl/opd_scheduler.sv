@@ -35,6 +35,9 @@ module opd_scheduler
     output logic      [NumMntSrc-1:0]               mnt_gnt_o,
     input  logic                                    quiesce_req_i,
     output logic                                    quiesce_ack_o,
+    input  logic                                    upd_hold_i,
+    output logic                                    data_idle_o,
+    output logic                                    cmd_quiet_o,
 
     // RMW credit return
     input logic merge_pop_i,
@@ -290,7 +293,7 @@ module opd_scheduler
 
   assign held = held_q;
 
-  assign stop = init_busy_i || quiesce_req_i;
+  assign stop = init_busy_i || quiesce_req_i || upd_hold_i;
 
   // ===========================================================================
   // Rank preference and RMW credit
@@ -645,7 +648,7 @@ module opd_scheduler
 
   always_comb begin
     for (int s = 0; s < NumMntSrc; s++) begin
-      mnt_ok[s] = !init_busy_i && mcmd_ready(mnt_req_i[s], ready_i);
+      mnt_ok[s] = !init_busy_i && !upd_hold_i && mcmd_ready(mnt_req_i[s], ready_i);
     end
 
     mnt_gnt = '0;
@@ -782,9 +785,11 @@ module opd_scheduler
   logic                 dram_cas;
   logic                 own_dir_cas;
   logic [DataWaitW-1:0] busy_q;
+  logic                 data_idle;
 
   assign dram_cas    = pick_o.cas.valid && (pick_o.cas.kind != CasFwd);
   assign own_dir_cas = pick_o.cas.valid && ((pick_o.cas.kind == CasWr) == write_now);
+  assign data_idle   = !replay_busy_i && !pick_o.cas.valid && (busy_q <= DataWaitW'(1));
 
   always_comb begin
     drain_d = drain_q;
@@ -843,6 +848,7 @@ module opd_scheduler
       busy_q          <= '0;
       issue_o         <= '0;
       quiesce_ack_o   <= 1'b0;
+      data_idle_o     <= 1'b0;
     end else begin
       // Mode and run lengths
       write_q     <= write_now;
@@ -888,17 +894,21 @@ module opd_scheduler
       timer_pending_q <= |expired_free;
       timer_bank_q    <= BankW'(onehot_index(RdqDepth'(timer_lowest)));
 
-      // Data transfers in flight, for the quiesce handshake
+      // Data transfers in flight
       if (pick_o.cas.valid) begin
         busy_q <= data_wait_q;
       end else if (busy_q != '0) begin
         busy_q <= busy_q - 1'b1;
       end
-      quiesce_ack_o <= quiesce_req_i && !replay_busy_i && !pick_o.cas.valid && (busy_q <= DataWaitW'(1));
+      quiesce_ack_o <= quiesce_req_i && data_idle;
+      data_idle_o <= data_idle;
 
       issue_o <= pick_o;
     end
   end
+
+  // No command in the issue register, so none on its way to the DFI
+  assign cmd_quiet_o = !issue_o.cas.valid && !issue_o.act.valid && (issue_o.mc.cmd == McNone);
 
   // ===========================================================================
   // Size check
@@ -956,6 +966,11 @@ module opd_scheduler
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     quiesce_req_i && !init_busy_i |-> !pick_o.cas.valid && !pick_o.act.valid &&
                       ((pick_o.mc.cmd != McPre) || (mnt_gnt_o != '0)));
+
+  a_update_holds_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_hold_i && !init_busy_i && !replay_busy_i
+    |-> !pick_o.cas.valid && !pick_o.act.valid && (pick_o.mc.cmd == McNone) && (mnt_gnt_o == '0));
 
   // Recovery replays lost commands to ranks that maintenance holds. The PREA
   // of the maintenance sequence follows them, replayed from the lost range or

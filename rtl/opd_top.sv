@@ -17,7 +17,10 @@ module opd_top
     parameter int unsigned ReadBursts = PortBursts
 ) (
     input logic clk_i,
+    // rst_ni also disables the assertions, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
     // AXI4 slave ports
     input  axi_req_t [NumPorts-1:0] axi_req_i,
@@ -82,6 +85,12 @@ module opd_top
   logic          [NumMntSrc-1:0][MaxRanks-1:0] mnt_hold;
   logic                                        quiesce_req;
   logic                                        quiesce_ack;
+  logic                                        upd_hold;
+  logic                                        cmd_quiet;
+  logic                                        ref_flush;
+  logic                                        ref_clear;
+  logic                                        data_idle;
+  logic                                        quiesced;
 
   logic          [ NumPorts-1:0]               rd_line_valid;
   opd_rd_line_t  [ NumPorts-1:0]               rd_line;
@@ -170,7 +179,7 @@ module opd_top
       .alert_ranks_i(alert_ranks),
       .alert_count_i(alert_count),
       .alert_first_i(alert_first),
-      .quiesced_i   (quiesce_ack),
+      .quiesced_i   (quiesced),
       .rank_sleep_i (rank_sleep),
       .irq_o        (irq_o)
   );
@@ -203,6 +212,10 @@ module opd_top
       .quiesce_req_o      (quiesce_req),
       .quiesce_ack_i      (quiesce_ack),
       .rd_idle_i          (rd_idle),
+      .upd_hold_o         (upd_hold),
+      .cmd_quiet_i        (cmd_quiet),
+      .ref_flush_o        (ref_flush),
+      .ref_clear_i        (ref_clear),
       .dfi_ctrlupd_req_o  (dfi_ctrlupd_req_o),
       .dfi_ctrlupd_ack_i  (dfi_ctrlupd_ack_i),
       .dfi_phyupd_req_i   (dfi_phyupd_req_i),
@@ -231,6 +244,8 @@ module opd_top
       .rank_pending_i      (rank_pending),
       .urgent_pending_i    (urgent_pending),
       .mrs_hold_i          (mnt_hold[1]),
+      .ref_flush_i         (ref_flush),
+      .ref_clear_o         (ref_clear),
       .lost_mark_i         (lost_mark),
       .replay_busy_i       (replay_busy),
       .mrs_req_i           (mnt_req[1]),
@@ -393,6 +408,9 @@ module opd_top
       .mnt_gnt_o      (mnt_gnt),
       .quiesce_req_i  (quiesce_req),
       .quiesce_ack_o  (quiesce_ack),
+      .upd_hold_i     (upd_hold),
+      .data_idle_o    (data_idle),
+      .cmd_quiet_o    (cmd_quiet),
       .merge_pop_i    (merge_pop),
       .replay_busy_i  (replay_busy),
       .replay_bundle_i(replay_bundle),
@@ -508,6 +526,13 @@ module opd_top
   );
 
   // ===========================================================================
+  // Quiet status
+  // ===========================================================================
+
+  assign quiesced = data_idle && (rq_free == (QIdxW + 1)'(RdqEntries)) &&
+                    (wq_free == (QIdxW + 1)'(WrqEntries));
+
+  // ===========================================================================
   // Size checks
   // ===========================================================================
 
@@ -526,5 +551,25 @@ module opd_top
         1, "opd_top: ReadBursts %0d outside %0d to %0d", ReadBursts, UrgentBurstRsv + 1, PortBursts
     );
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic a_update;
+
+  assign a_update = dfi_ctrlupd_req_o || dfi_phyupd_ack_o;
+
+  a_no_command_in_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_update |-> (dfi_cs_n_o == '1) && (dfi_wrdata_en_o == '0) && (dfi_rddata_en_o == '0));
+
+  a_cke_stable_in_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_update && $past(a_update) |-> $stable(dfi_cke_o));
+`endif
+  // verilog_format: on
 
 endmodule

@@ -37,6 +37,8 @@ module tb_maint;
       .rank_pending_i      (rank_pending),
       .urgent_pending_i    (1'b0),
       .mrs_hold_i          ('0),
+      .ref_flush_i         (1'b0),
+      .ref_clear_o         (),
       .lost_mark_i         (lost_mark),
       .replay_busy_i       (replay_busy),
       .mrs_req_i           ('0),
