@@ -1162,9 +1162,9 @@ of a registered request keeps its hold up and stays in the state that made
 the offer until the request is granted or replaced (section 5.5).
 ``quiesce_req`` stops every queue command, and
 ``quiesce_ack`` is raised once every issued CAS has finished its data
-transfer. ``upd_hold`` stops every command source except ``init_cmd`` and a
-recovery in progress, which are the maintenance grants, the queue and page
-timer PRE and the queue ACT and CAS. ``cmd_quiet`` is high while the issue
+transfer. ``upd_hold`` stops the maintenance grants, the queue and page
+timer PRE and the queue ACT and CAS, so only ``init_cmd`` and the bundle of
+a recovery in progress pass it. ``cmd_quiet`` is high while the issue
 register holds no command, so no command is on its way to the DFI.
 ``data_idle`` is ``quiesce_ack`` without the request term, and
 ``STATUS.quiesced`` is ``data_idle`` with both queues empty.

@@ -1430,9 +1430,10 @@ every chip select is high, ``dfi_wrdata_en_o`` and ``dfi_rddata_en_o`` are
 low and CKE does not change. A rank in power-down or self-refresh stays
 there. A PHY request that falls before the acknowledge ends the update
 without one. An update waits for the end of an alert recovery and of a
-channel-wide MRS (section 7.4), and neither starts during step 3, because no
-command was issued in the window of an alert. Every value of
-``dfi_phyupd_type_i`` is served the same way.
+channel-wide MRS (section 7.4). No channel-wide MRS starts during an update,
+and no alert recovery starts during step 3, because no command was issued in
+the ``ALERT.window`` cycles before it. Every value of ``dfi_phyupd_type_i``
+is served the same way.
 
 Step 1 takes ``tRP`` and one ``tRFC`` for each REF owed, and a rank owes up
 to 8, 16 or 32 of them in 1x, 2x and 4x mode while requests keep it busy.
@@ -1441,10 +1442,11 @@ or 2,048 cycles at the reset timings, plus the drain of step 2, and the
 response time that the PHY allows must cover this.
 
 A REF that falls due during step 3 is postponed and owed, and it is issued
-after the handshake under the rules of section 7.5. Every rank starts step 3 with at most one refresh owed, the one that
-can fall due during step 2, so a handshake of up to L - 1 refresh intervals
-of the mode keeps every device within the postpone limit L of section 7.5.
-The longest handshake that the controller tolerates is listed in the table
+after the handshake under the rules of section 7.5. Every rank starts step 3
+with at most one refresh owed, the one that can fall due during step 2. A
+handshake one refresh interval of the mode shorter than the postpone limit
+(8, 16 or 32 intervals) therefore keeps every device within that limit. The
+longest handshake that the controller tolerates is listed in the table
 below, with the cycles at the reset value of ``TIM5.refi``. A rank with REF
 commands of uncertain execution (section 7.5) can start step 3 with more
 refreshes postponed, up to its owed floor, and then tolerates that many
