@@ -2929,10 +2929,11 @@ the bench was added.
 ----------------------
 
 The feature tests answer ``dfi_ctrlupd_req_o`` and ``dfi_lp_ctrl_req_o``
-from the testbench by forcing the acknowledge inputs of ``opd_top``, because
-the PHY model holds its update acknowledge for as long as the request is
-high. The acknowledge of each request is drawn from the behaviours listed
-below.
+from the testbench by forcing the acknowledge inputs of ``opd_top``, so that
+each request can take its own acknowledge behaviour. The PHY model is told
+while the update acknowledge is forced, and it then leaves the controller
+update to the test (Models section). The acknowledge of each request is drawn
+from the behaviours listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3015,6 +3016,52 @@ section 5.
        one held until the acknowledge falls and dropped within 2 cycles.
        Requests ``interval`` apart within ``tRFC + 64`` cycles less, or that
        plus the previous update more. None after disable
+   * - ``upd_phy_hold``
+     - Two ranks, reset values otherwise, no AXI traffic. Four PHY update
+       requests, each held 4000 cycles after the acknowledge (``+HOLD``,
+       ``+UPDATES``), with random gaps of up to one refresh interval of the
+       mode. The first request comes in the cycle after initialization,
+       while both ranks pull in REF. Seed 1 in 1x mode, seed 2 in 4x mode
+       (``+REF_MODE=4``)
+     - No command on the DFI while ``dfi_phyupd_ack_o`` is high. Every
+       request acknowledged, the acknowledge held until the request falls.
+       Refresh checks of section 9.1 with the refresh account of the device
+       model
+   * - ``upd_phy_longest``
+     - Two ranks, ``REF.pull_in`` clear. Two rounds of random bursts to both
+       ranks, each followed by a PHY update held for the longest handshake
+       of the mode less four cycles (21,836 cycles in 1x mode and 24,176 in
+       4x mode). Seed 1 in 1x mode, seed 2 in 4x mode (``+REF_MODE=4``)
+     - Checks of ``upd_phy_hold``, with the refresh account of the device
+       model kept within the postpone limit of the mode
+   * - ``upd_ctrl_hold``
+     - One rank, reset values otherwise. ``CTRLUPD`` is enabled with an
+       interval of 200 cycles after initialization and set to 6000 cycles
+       once the first request rises. The PHY holds each acknowledge for 3000
+       to 4000 cycles. Four updates on an idle bus, then random bursts
+     - No command on the DFI while ``dfi_ctrlupd_req_o`` is high, and the
+       request held until the acknowledge falls. Four updates acknowledged,
+       one acknowledge of at least 3000 cycles. Refresh checks of section
+       9.1
+   * - ``rand_updates``
+     - Random bursts on four ports for 30,000 cycles (``+CYCLES``). PHY
+       update requests 300 to 1500 cycles apart and controller updates every
+       2500 cycles, each held 4 to 200 cycles by the PHY. Two ranks with odd
+       seeds, the page policy by seed
+     - Update checks of the PHY model. At least ``cycles / 2500 - 2``
+       controller and ``cycles / 1500 - 2`` PHY updates. Refresh checks of
+       section 9.1, ``EVT0`` to ``EVT4`` against the DFI
+   * - ``status_quiesced``
+     - One rank, reset values. 3000 idle cycles after initialization. Then
+       256 one-line reads of distinct lines in eight rows of four banks,
+       eight open per port, and 128 one-line writes to the same rows, each
+       phase followed by 1000 idle cycles. ``STATUS`` is polled throughout
+     - ``STATUS`` reads 0x26 in every poll of the idle spans. ``quiesced``
+       is clear in every poll during which a read had no read CAS on the
+       DFI, from six cycles after its AR to the end of the poll (at least 20
+       such polls), or a written line was not yet in the device, from its B
+       to the end of the poll (at least 5). It is set again within 64 cycles
+       of the last R and within 4000 cycles of the last B
    * - ``irq_counters``
      - One rank, port 2 urgent by port, QoS enabled. Isolated partial
        writes, 12,000 cycles of full-line reads and writes on four ports,
@@ -3085,6 +3132,11 @@ The feature tests reach the cover points below.
    * - Controller update acknowledged, held, unacknowledged, beside a PHY
        update
      - ``ctrlupd``
+   * - Controller and PHY updates held for thousands of cycles, among
+       pulled-in REF, in 1x and 4x mode
+     - ``upd_phy_hold``, ``upd_ctrl_hold``
+   * - ``STATUS.quiesced`` set when idle, clear with reads or writes queued
+     - ``status_quiesced``
    * - Each ``INT_STATUS`` source, masked and unmasked, cleared with and
        without its strobe
      - ``irq_counters``

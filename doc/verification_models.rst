@@ -131,11 +131,16 @@ and drives its own outputs for cycle ``c + 1``. Its checks are listed below.
    * - Initialization
      - No command before ``dfi_init_complete``
    * - Updates
-     - No command or data enable while ``dfi_ctrlupd_ack`` or
-       ``dfi_phyupd_ack`` is high, and no data transfer outstanding when
-       either acknowledge rises
+     - No command or data enable from the rise of ``dfi_ctrlupd_req`` to its
+       fall, nor from the rise of ``dfi_phyupd_ack`` to its fall, nor while
+       the model's own ``dfi_ctrlupd_ack`` is high. No data transfer
+       outstanding when either acknowledge rises
+   * - Controller update request
+     - ``dfi_ctrlupd_req`` does not fall while ``dfi_ctrlupd_ack`` is high.
+       The check is off while a test forces the acknowledge
    * - PHY update response
-     - ``dfi_phyupd_ack`` within 4096 cycles of the request
+     - ``dfi_phyupd_ack`` within 4096 cycles of the request, and held until
+       the request falls
 
 The PHY delays of the configuration (WL less ``phy_wrlat`` and RL less
 ``rddata_en``) are fixed, so the expected enables move with the WL and RL
@@ -145,10 +150,19 @@ The read burst is returned ``phy_rdlat`` cycles after the read enable, with
 ``dfi_rddata_valid`` high on all four phases and read DBI applied when MR5
 enables it. ``dfi_init_complete`` rises 50 cycles after ``dfi_init_start``
 (parameter ``TrainCycles``). A controller update is acknowledged after two
-cycles of request and held for 4 to 16 cycles, or until the request falls.
-The low-power request is acknowledged after three cycles. The plusarg ``+PHYUPD``, or ``enable_phyupd(min, max)``,
-starts PHY update requests separated by random gaps. Each request is held until acknowledged, then for
-4 to 16 more cycles, and dropped.
+cycles of request and held for 4 to 16 cycles. The low-power request is
+acknowledged after three cycles. The plusarg ``+PHYUPD``, or
+``enable_phyupd(min, max)``, starts PHY update requests separated by random
+gaps, and ``request_phyupd()`` raises a single one. Each request is held
+until acknowledged, then for 4 to 16 more cycles, and dropped.
+``set_update_hold`` replaces both ranges of 4 to 16 cycles, so a test can
+hold either update for thousands of cycles.
+
+A test that drives ``dfi_ctrlupd_ack`` itself by ``force`` calls
+``set_ctrlupd_forced(1)`` first and ``set_ctrlupd_forced(0)`` after the
+release. The model then keeps its own acknowledge low and does not check the
+request against it, because the acknowledge on the bus is not its own. The
+checks of the update windows stay on.
 
 While ``rst_n`` is low the PHY does not check the DFI outputs, because they
 are random until the first clock edge applies the reset, and the ranks see
@@ -308,6 +322,13 @@ below.
        followed a REF count owing extras
    * - ``enable_phyupd(min, max)``, ``disable_phyupd()``
      - PHY update requests with gaps of ``min`` to ``max`` cycles
+   * - ``request_phyupd()``, ``phyupd_idle()``
+     - One PHY update request, and whether the last one has ended
+   * - ``set_update_hold(phy_min, phy_max, ctrl_min, ctrl_max)``
+     - Cycles that the PHY holds its request after ``dfi_phyupd_ack``, and
+       its ``dfi_ctrlupd_ack``
+   * - ``set_ctrlupd_forced(on)``
+     - Marks ``dfi_ctrlupd_ack`` as forced by the test
    * - ``read_line(r, bg, ba, row, col)``, ``write_line(...)``
      - Backdoor access to one burst (``tb_line_t``, beat b at index b)
    * - ``inject_bit_error(r, bg, ba, row, col, beat, bit)``
@@ -363,7 +384,12 @@ deadline, an eleventh REF in the second refresh interval, a REF count nine
 below the intervals completed at the end of an interval, extra REF2x missing
 one interval after SRX, an extra REF2x lost to a parity error and never sent,
 a command during RESET_n and mode registers out of order, and checks that
-each one raises the error count. In 2x mode it also ignores an SRE with a
+each one raises the error count. The update cases are a controller request
+dropped under the acknowledge, a PRE in the first cycle of a controller
+request, a PRE while ``dfi_phyupd_ack`` is still high after the PHY dropped
+its request, and an acknowledge dropped under the PHY request. The same
+controller request dropped with the acknowledge marked as forced, and a
+complete handshake of each update, raise no error. In 2x mode it also ignores an SRE with a
 parity error after an odd REF count and checks that the next SRE still owes
 the extras. Nine REF in the first interval, a tenth
 on the first clock of the second, a count eight below the intervals
@@ -438,7 +464,7 @@ The results of the last runs are listed below.
      - Measured
    * - ``dv/models/run.sh``, default and ``+SR_FORGETS_CREDIT``
      - Pass
-     - 37 checks in each run, every provoked error detected
+     - 44 checks in each run, every provoked error detected
    * - ``dv/unit/bank_timing/run.sh``, 9 random runs
      - Pass
      - No early readiness and no open-row mismatch in any run. Every class,

@@ -7,7 +7,8 @@
 //   Test calls: error_count(), parity_error_count(), report(),
 //   corrupt_parity_next(kind, skip), corrupt_parity_from(kind, t),
 //   extra_refresh_owed(), owing_entries(), enable_phyupd(min_gap, max_gap),
-//   disable_phyupd(), read_line(), write_line(), inject_bit_error(),
+//   disable_phyupd(), request_phyupd(), set_update_hold(), set_ctrlupd_forced(),
+//   phyupd_idle(), read_line(), write_line(), inject_bit_error(),
 //   cmd_count(), cas_gap_min(), cas_gap_other_bg(), clear_counters(),
 //   set_verbose(). The plusarg +PHYUPD enables PHY update requests with gaps
 //   of 200 to 2000 cycles. The behaviour lives in the class tb_dfi_phy_model,
@@ -127,6 +128,32 @@ module tb_dfi_phy
   function automatic void disable_phyupd();
     build();
     model.phyupd_on = 0;
+  endfunction
+
+  // One PHY update request at the next cycle after initialization
+  function automatic void request_phyupd();
+    build();
+    model.phyupd_single = 1;
+  endfunction
+
+  // Cycles that each update is held once acknowledged
+  function automatic void set_update_hold(int phy_min, int phy_max, int ctrl_min, int ctrl_max);
+    build();
+    model.phyupd_hold_min  = phy_min;
+    model.phyupd_hold_max  = phy_max;
+    model.ctrlupd_hold_min = ctrl_min;
+    model.ctrlupd_hold_max = ctrl_max;
+  endfunction
+
+  // Set while the test forces dfi_ctrlupd_ack
+  function automatic void set_ctrlupd_forced(bit on);
+    build();
+    model.ctrlupd_forced = on;
+  endfunction
+
+  function automatic bit phyupd_idle();
+    build();
+    return model.phyupd_state == 0 && !model.phyupd_single;
   endfunction
 
   function automatic tb_line_t read_line(int r, int bg, int ba, int row, int col);

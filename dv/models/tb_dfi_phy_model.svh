@@ -25,6 +25,10 @@ class tb_dfi_phy_model;
   int            train_cycles;
   int            phyupd_ack_limit;
   int            ctrlupd_ack_delay;
+  int            ctrlupd_hold_min;
+  int            ctrlupd_hold_max;
+  int            phyupd_hold_min;
+  int            phyupd_hold_max;
   int            lp_ack_delay;
 
   // outputs of the current cycle
@@ -43,6 +47,7 @@ class tb_dfi_phy_model;
   int            ctrlupd_count;
   int            ctrlupd_timer;
   bit            ctrlupd_done;
+  bit            ctrlupd_forced;
   int            lp_count;
   bit            phyupd_on;
   int            phyupd_min_gap;
@@ -50,6 +55,7 @@ class tb_dfi_phy_model;
   int            phyupd_state;
   int            phyupd_timer;
   int            phyupd_count;
+  bit            phyupd_single;
 
   function new(tb_dram_cfg_t cfg);
     this.cfg = cfg;
@@ -60,6 +66,11 @@ class tb_dfi_phy_model;
     train_cycles      = 50;
     phyupd_ack_limit  = 4096;
     ctrlupd_ack_delay = 2;
+    ctrlupd_hold_min  = 4;
+    ctrlupd_hold_max  = 16;
+    phyupd_hold_min   = 4;
+    phyupd_hold_max   = 16;
+    ctrlupd_forced    = 0;
     lp_ack_delay      = 3;
     phyupd_on         = 0;
     phyupd_min_gap    = 200;
@@ -94,6 +105,7 @@ class tb_dfi_phy_model;
     lp_count              = 0;
     phyupd_state          = 0;
     phyupd_timer          = 0;
+    phyupd_single         = 0;
     out.init_complete     = 1'b0;
     out.ctrlupd_ack       = 1'b0;
     out.phyupd_req        = 1'b0;
@@ -124,8 +136,9 @@ class tb_dfi_phy_model;
     return wr_expect.size() > 0 || rd_expect.size() > 0 || rd_return.size() > 0;
   endfunction
 
-  function bit quiet_required(tb_dfi_in_t in);
-    return out.ctrlupd_ack || (in.phyupd_ack && out.phyupd_req);
+  // From the rise of dfi_ctrlupd_req or dfi_phyupd_ack to its fall
+  function bit update_open(tb_dfi_in_t in);
+    return in.ctrlupd_req || in.phyupd_ack || out.ctrlupd_ack;
   endfunction
 
   local function void take_write_data(tb_dfi_in_t in, longint c);
@@ -279,7 +292,9 @@ class tb_dfi_phy_model;
     if (any_cs && !out.init_complete) fail(t, "command before dfi_init_complete");
     if (cs[1] && cfg.two_ranks == 0) fail(t, "CS_n of rank 1 low with one rank configured");
     if (cs[0] && cs[1] && (kind == CmdAct || is_cas(kind))) fail(t, "ACT or CAS to both ranks");
-    if (any_cs && quiet_required(in)) fail(t, "command during a DFI update");
+    if (any_cs && update_open(in))
+      fail(t, $sformatf("%s during a DFI update (dfi_ctrlupd_req %b, dfi_phyupd_ack %b)",
+                        cmd_name(kind), in.ctrlupd_req, in.phyupd_ack));
     if (any_cs && is_cas(kind) && !in.address[p][12]) fail(t, "CAS with A12 low (BC4)");
 
     // parity corruption requested by the test
@@ -329,9 +344,14 @@ class tb_dfi_phy_model;
       if (init_count >= train_cycles) out.init_complete = 1'b1;
     end
 
-    // controller update
-    // controller update, acknowledged for 4 to 16 cycles
-    if (out.ctrlupd_ack) begin
+    // controller update, acknowledged for the hold range. A test that forces
+    // the acknowledge answers the request itself, so the model stays out.
+    if (ctrlupd_forced) begin
+      out.ctrlupd_ack = 1'b0;
+      ctrlupd_count   = 0;
+      ctrlupd_done    = in.ctrlupd_req;
+    end else if (out.ctrlupd_ack) begin
+      if (!in.ctrlupd_req) fail(4 * c, "dfi_ctrlupd_req fell while dfi_ctrlupd_ack was high");
       ctrlupd_timer--;
       if (ctrlupd_timer == 0 || !in.ctrlupd_req) begin
         out.ctrlupd_ack = 1'b0;
@@ -342,7 +362,7 @@ class tb_dfi_phy_model;
       if (ctrlupd_count >= ctrlupd_ack_delay) begin
         if (bus_busy()) fail(4 * c, "dfi_ctrlupd_req with data transfers outstanding");
         out.ctrlupd_ack = 1'b1;
-        ctrlupd_timer   = $urandom_range(16, 4);
+        ctrlupd_timer   = $urandom_range(ctrlupd_hold_max, ctrlupd_hold_min);
       end
     end else if (!in.ctrlupd_req) begin
       ctrlupd_count = 0;
@@ -363,7 +383,13 @@ class tb_dfi_phy_model;
       fail(4 * c, "dfi_phyupd_ack without a request");
     case (phyupd_state)
       0: begin
-        if (phyupd_on && out.init_complete) begin
+        if (phyupd_single && out.init_complete) begin
+          out.phyupd_req  = 1'b1;
+          out.phyupd_type = 2'($urandom_range(3, 0));
+          phyupd_state    = 1;
+          phyupd_timer    = 0;
+          phyupd_single   = 0;
+        end else if (phyupd_on && out.init_complete) begin
           if (phyupd_timer == 0) begin
             phyupd_timer = $urandom_range(phyupd_max_gap, phyupd_min_gap);
           end else if (phyupd_timer == 1) begin
@@ -381,7 +407,7 @@ class tb_dfi_phy_model;
         if (in.phyupd_ack) begin
           if (bus_busy()) fail(4 * c, "dfi_phyupd_ack with data transfers outstanding");
           phyupd_state = 2;
-          phyupd_timer = $urandom_range(16, 4);
+          phyupd_timer = $urandom_range(phyupd_hold_max, phyupd_hold_min);
           phyupd_count++;
         end else if (phyupd_timer > phyupd_ack_limit) begin
           fail(4 * c, $sformatf("dfi_phyupd_req not acknowledged within %0d cycles",
@@ -391,8 +417,9 @@ class tb_dfi_phy_model;
         end
       end
       2: begin
+        if (!in.phyupd_ack) fail(4 * c, "dfi_phyupd_ack fell while dfi_phyupd_req was high");
         phyupd_timer--;
-        if (phyupd_timer == 0) begin
+        if (phyupd_timer == 0 || !in.phyupd_ack) begin
           out.phyupd_req = 1'b0;
           phyupd_state   = 3;
         end
@@ -423,7 +450,7 @@ class tb_dfi_phy_model;
         end
       end
     end else begin
-      if (quiet_required(in) && (in.wrdata_en != 0 || in.rddata_en != 0))
+      if (update_open(in) && (in.wrdata_en != 0 || in.rddata_en != 0))
         fail(4 * c, "data enable during a DFI update");
       take_write_data(in, c);
       take_read_enable(in, c);

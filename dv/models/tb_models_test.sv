@@ -106,6 +106,7 @@ module tb_models_test;
   longint   odt_until[2] = '{-1, -1};
   bit       odt_skip = 0;
   bit       phyupd_answer = 0;
+  bit       phyupd_linger = 0;
   int       rd_dbi_low = 0;
   tb_line_t returned[$];
   int       failures = 0;
@@ -186,7 +187,7 @@ module tb_models_test;
   end
 
   // PHY update acknowledge on a quiet bus
-  always @(negedge clk) dfi_phyupd_ack = phyupd_answer && dfi_phyupd_req;
+  always @(negedge clk) dfi_phyupd_ack = (phyupd_answer && dfi_phyupd_req) || phyupd_linger;
 
   function automatic void put(int p, int rank_mask, logic act_n, logic [17:0] addr, int bg, int ba);
     slot[p].valid = 1;
@@ -572,6 +573,70 @@ module tb_models_test;
     tick(100);
     u_phy.disable_phyupd();
     expect_errors("PHY update not acknowledged", base, 1);
+    tick(20);
+
+    // Controller update held by the PHY for 40 cycles, request dropped at 20.
+    // The wait lets the last unanswered PHY request run out first.
+    tick(80);
+    base = u_phy.error_count();
+    u_phy.set_update_hold(4, 16, 40, 40);
+    dfi_ctrlupd_req = 1'b1;
+    tick(20);
+    dfi_ctrlupd_req = 1'b0;
+    tick(50);
+    expect_errors("dfi_ctrlupd_req dropped under the acknowledge", base, 1);
+
+    // The same with the acknowledge forced by the test
+    base = u_phy.error_count();
+    u_phy.set_ctrlupd_forced(1);
+    dfi_ctrlupd_req = 1'b1;
+    tick(20);
+    dfi_ctrlupd_req = 1'b0;
+    tick(10);
+    u_phy.set_ctrlupd_forced(0);
+    expect_errors("dfi_ctrlupd_req dropped with the acknowledge forced", base, 0);
+
+    // Request held through a full handshake
+    base = u_phy.error_count();
+    u_phy.set_update_hold(4, 16, 4, 4);
+    dfi_ctrlupd_req = 1'b1;
+    tick(12);
+    dfi_ctrlupd_req = 1'b0;
+    tick(10);
+    expect_errors("controller update handshake", base, 0);
+
+    // PRE in the first cycle of the request, before the acknowledge
+    base = u_phy.error_count();
+    dfi_ctrlupd_req = 1'b1;
+    maint(1, 3'b010);
+    tick(12);
+    dfi_ctrlupd_req = 1'b0;
+    tick(10);
+    expect_errors("PRE with dfi_ctrlupd_req high", base, 1);
+
+    // PRE after the PHY dropped its request, acknowledge still high
+    base = u_phy.error_count();
+    u_phy.set_update_hold(4, 4, 4, 16);
+    phyupd_answer = 1;
+    phyupd_linger = 1;
+    u_phy.request_phyupd();
+    tick(20);
+    expect_errors("PHY update with a late acknowledge fall", base, 0);
+    maint(1, 3'b010);
+    tick(2);
+    phyupd_linger = 0;
+    tick(10);
+    expect_errors("PRE with dfi_phyupd_ack high after the request fell", base, 1);
+
+    // Acknowledge dropped while the PHY still requests
+    base = u_phy.error_count();
+    u_phy.set_update_hold(40, 40, 4, 16);
+    u_phy.request_phyupd();
+    tick(10);
+    phyupd_answer = 0;
+    tick(50);
+    expect_errors("dfi_phyupd_ack dropped under the request", base, 1);
+    u_phy.set_update_hold(4, 16, 4, 16);
     tick(20);
 
     // refresh deadline

@@ -441,6 +441,7 @@ endtask
 `include "tb_tests_sr_pull.svh"
 `include "tb_tests_pull_worst.svh"
 `include "tb_tests_sr_credit.svh"
+`include "tb_tests_update.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -578,6 +579,11 @@ task automatic run_test(string name);
     "lost_sre_credit_4x":     test_lost_sre_credit(4);
     "alert_ref_budget_1x":    test_alert_ref_budget(1);
     "alert_ref_budget_4x":    test_alert_ref_budget(4);
+    "upd_phy_hold":           test_upd_phy_hold();
+    "upd_phy_longest":        test_upd_phy_longest();
+    "upd_ctrl_hold":          test_upd_ctrl_hold();
+    "rand_updates":           test_rand_updates();
+    "status_quiesced":        test_status_quiesced();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -233,6 +233,7 @@ task automatic update_begin(int mode);
   update_bad_cycles = 0;
   update_req_last   = dfi_ctrlupd_req;
   update_mode       = mode;
+  u_phy.set_ctrlupd_forced(1'b1);
   drive_update_ack(1'b0);
   update_on = 1'b1;
 endtask
@@ -694,6 +695,7 @@ task automatic test_ctrlupd();
     tb_log::error("both acknowledged and unacknowledged updates must be seen");
   update_on = 1'b0;
   release dfi_ctrlupd_ack;
+  u_phy.set_ctrlupd_forced(1'b0);
 endtask
 
 // =============================================================================
