@@ -444,6 +444,7 @@ endtask
 `include "tb_tests_bound_load.svh"
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_scrub_ce_once.svh"
+`include "tb_tests_update.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -587,6 +588,11 @@ task automatic run_test(string name);
     "urgent_rob_hold":        test_urgent_rob_hold();
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
     "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
+    "upd_phy_hold":           test_upd_phy_hold();
+    "upd_phy_longest":        test_upd_phy_longest();
+    "upd_ctrl_hold":          test_upd_ctrl_hold();
+    "rand_updates":           test_rand_updates();
+    "status_quiesced":        test_status_quiesced();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
