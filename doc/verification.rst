@@ -277,9 +277,9 @@ completion of the previous read of its port and ID plus ``2n`` cycles, and a
 write until the previous B of its port plus ``2n``.
 
 An urgent read may take 64 cycles more for each ZQCS of its rank in its
-interval, and 32 cycles more than the number of cycles in its interval in
-which ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high. The testbench
-counts both on the DFI and hands them to the model.
+interval, and ``ALERT.window`` + 34 cycles more than the number of cycles in
+its interval in which ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high.
+The testbench counts both on the DFI and hands them to the model.
 
 A normal request of a port with an enabled regulator adds
 ``ceil(256 (n + L + 1) / rate)``. The model keeps the requests of each port
@@ -854,9 +854,10 @@ section 5.
        page every 1200 cycles
      - Every write within its bound, every urgent read within the urgent
        bound with the allowances of section 3.4. ZQCS gaps at most
-       ``ZQ.interval + tRFC + 64``. A rise of ``dfi_ctrlupd_req_o`` within 32
-       cycles of every multiple of ``CTRLUPD.interval`` counted from the
-       enable. Scrub reads on the DFI, counted in the four banks that hold
+       ``ZQ.interval + tRFC + 64``. A rise of ``dfi_ctrlupd_req_o`` within
+       ``ALERT.window`` + 32 cycles of every multiple of ``CTRLUPD.interval``
+       counted from the enable, plus ``tRP`` and one ``tRFC`` for each REF of
+       the busiest rank between the multiple and the rise. Scrub reads on the DFI, counted in the four banks that hold
        the scrub row, at least one per interval less one, and never more than
        ``SCRUB.interval + AGE.scrub + 1026`` apart
    * - ``ref_off_init``

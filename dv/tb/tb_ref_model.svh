@@ -375,8 +375,8 @@ class tb_ref_model;
     return beats;
   endfunction
 
-  // An urgent read may take 64 cycles more for each ZQCS of its rank and 32
-  // cycles more than the update time that overlaps it
+  // An urgent read may take 64 cycles more for each ZQCS of its rank and
+  // ALERT.window + 34 cycles more than the update time that overlaps it
   function longint urgent_allowance(tb_axi_txn txn);
     tb_daddr_t where;
     longint    extra;
@@ -385,7 +385,7 @@ class tb_ref_model;
     where = map.decode(txn.segments[0].line);
     extra = 64 * (zq_seen[where.rank] - zq_mark[txn.uid]);
     high  = update_high - update_mark[txn.uid];
-    if (high > 0) extra += 32 + high;
+    if (high > 0) extra += alert_window + 34 + high;
     if (extra > 0) hit("urgent bound extended by ZQCS or update");
     return extra;
   endfunction

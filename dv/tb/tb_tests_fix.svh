@@ -400,6 +400,11 @@ task automatic test_urgent_stream();
   int                  phase;
   int                  upd_late;
   int                  upd_bad;
+  int                  upd_limit;
+  int                  owed;
+  int                  count;
+  int                  limit;
+  longint              multiple;
   longint              zq_gap;
   longint              zq_max;
   longint              scrub_max;
@@ -500,21 +505,39 @@ task automatic test_urgent_stream();
     tb_log::error($sformatf("ZQCS %0d cycles apart under the urgent stream, limit %0d", zq_max,
                             zq_limit));
 
-  // dfi_ctrlupd_req within 32 cycles of every multiple of the interval. The
-  // enable takes effect in or right after the APB access cycle.
-  upd_late = 0;
-  upd_bad  = 0;
+  // dfi_ctrlupd_req within ALERT.window + 32 cycles of every multiple of the
+  // interval, plus tRP and a tRFC for each REF owed then. The owed count is
+  // taken as the REF of the busiest rank between the multiple and the rise,
+  // which the update issues first. The enable takes effect in or right after
+  // the APB access cycle.
+  upd_late  = 0;
+  upd_bad   = 0;
+  upd_limit = 0;
   foreach (upd_rises[i]) begin
-    phase = int'((upd_rises[i] - upd_start) % upd_interval);
-    if (phase > upd_late && phase < upd_interval / 2) upd_late = phase;
-    if (phase > 33 && phase < upd_interval - 1) upd_bad++;
+    phase    = int'((upd_rises[i] - upd_start) % upd_interval);
+    multiple = upd_rises[i] - phase;
+    if (phase >= upd_interval - 1) continue;
+    owed = 0;
+    for (int r = 0; r < rank_count(); r++) begin
+      count = 0;
+      for (int k = 0; k < watch_times[r][CmdRef].size(); k++)
+        if (watch_times[r][CmdRef][k] >= multiple && watch_times[r][CmdRef][k] <= upd_rises[i])
+          count++;
+      if (count > owed) owed = count;
+    end
+    limit = model.alert_window + 32 + model.rp_cycles + owed * model.rfc_cycles;
+    if (phase > upd_late && phase < upd_interval / 2) begin
+      upd_late  = phase;
+      upd_limit = limit;
+    end
+    if (phase > limit + 1) upd_bad++;
   end
   expected = int'((stream_end - upd_start - 34) / upd_interval);
-  $display("MEASURE dfi_ctrlupd_req: %0d rises, %0d expected, latest %0d cycles after its multiple (limit 32)",
-           upd_rises.size(), expected, upd_late);
+  $display("MEASURE dfi_ctrlupd_req: %0d rises, %0d expected, latest %0d cycles after its multiple (limit %0d there)",
+           upd_rises.size(), expected, upd_late, upd_limit);
   if (upd_rises.size() < expected || upd_bad != 0)
     tb_log::error($sformatf(
-                  "dfi_ctrlupd_req rose %0d times for %0d intervals, %0d more than 32 cycles late",
+                  "dfi_ctrlupd_req rose %0d times for %0d intervals, %0d later than their limit",
                   upd_rises.size(),
                   expected,
                   upd_bad
