@@ -1062,6 +1062,15 @@ listed below.
      - Pass
      - ``ECC_CE_CNT`` rises by 1 for each of 6 scrubbed errors, log valid
        with ``scrub``
+   * - ``scrub_ce_once`` seed 1
+     - Fail
+     - 16 alerts in the pass. ``ECC_CE_CNT`` rose by 23 for 6 demand reads
+       and 16 scrubbed words (22 expected)
+   * - ``scrub_ce_once_close`` seed 1
+     - Fail
+     - ``ECC_CE_CNT`` rose by 24 for 6 demand reads and 16 scrubbed words
+       (22 expected). Two scrub reads of the next line came ahead of an
+       old-data read
    * - ``sr_exit_2x``, ``sr_exit_4x``
      - Pass
      - 18 and 22 SRE, 3 idle gaps each from a count that is not a multiple
@@ -3343,6 +3352,11 @@ the table below.
      - Older read at most 45 and urgent read at most 47 cycles from the
        entry of the urgent read, bounds 130 to 134. The partial write was
        still queued at the urgent AR in 12 of 12 rounds
+   * - ``urgent_rob_hold`` seed 1
+     - Fail
+     - One of 16 directed rounds over its bound. The urgent read (B_old 70,
+       B_R 2, 31 lines in ``L_U``) ended 397 cycles after its entry and its
+       older 32-line read 395 cycles after it, against a bound of 312
    * - ``reset_mid_ids``
      - Pass
      - 
