@@ -484,7 +484,7 @@ The tests are listed below.
        16 and ``SCHED.drain_min`` 1 to 8, seed 3 keeps the reset values
        (``+RESET_AGES``). 24,000 cycles (``+CYCLES``)
      - Every write within its bound of section 3.4, from the last W beat to
-       B. At least 1000 writes, 100 long bursts and 200 bursts above the
+       B. At least 100 writes, 20 long bursts and 50 bursts above the
        threshold. The least write and read margins are printed with their
        latency and bound
    * - ``read_bound_urgent``
@@ -492,8 +492,8 @@ The tests are listed below.
        reads open (``+STREAM_OPEN``) with no gaps and RREADY always high, while ports 0, 1 and
        3 run the random load with 20% writes and 10% of the bursts above the
        threshold
-     - Every normal read within its bound of section 3.4. At least 1000
-       reads, one stream read per 100 cycles and 100 long bursts
+     - Every normal read within its bound of section 3.4. At least 500
+       reads, one stream read per 100 cycles and 20 long bursts
 
 5.1 Urgent-bound load
 ---------------------

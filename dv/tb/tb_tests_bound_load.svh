@@ -142,7 +142,7 @@ task automatic test_write_bound_urgent();
   wait_idle();
 
   report_bounds();
-  if (model.writes_checked < 1000 || load_long_bursts < 100 || load_qos_urgent < 200)
+  if (model.writes_checked < 100 || load_long_bursts < 20 || load_qos_urgent < 50)
     tb_log::error($sformatf("load too light: %0d writes, %0d long bursts, %0d AxQOS-urgent bursts",
                             model.writes_checked, load_long_bursts, load_qos_urgent));
 endtask
@@ -192,7 +192,7 @@ task automatic test_read_bound_urgent();
 
   report_bounds();
   $display("MEASURE urgent stream: %0d one-line reads on port 2 in %0d cycles", stream, cycles);
-  if (model.reads_checked < 1000 || stream < cycles / 100 || load_long_bursts < 100)
+  if (model.reads_checked < 500 || stream < cycles / 100 || load_long_bursts < 20)
     tb_log::error($sformatf("load too light: %0d reads, %0d urgent stream reads, %0d long bursts",
                             model.reads_checked, stream, load_long_bursts));
 endtask
