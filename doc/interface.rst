@@ -598,6 +598,9 @@ in which the master holds RREADY low. Each REF to the rank that is issued
 after the address handshake (for a write, after the last W beat), or less
 than ``tRFC`` before it so that it is still running then, adds ``tRFC`` in
 controller cycles. A request in either case is inside a refresh of its rank.
+Each controller or PHY update (section 7.6) whose handshake is high in that
+interval adds the time it is high plus ``ALERT.window`` + 34 cycles to the
+bounds of the table below, as it does to the urgent bound.
 A port admits at most 28 normal read lines at a time, so a longer normal
 burst enters the queue in groups of 28, and each group can meet the full
 bound of its class. The bounds in this section are those of the product
