@@ -41,6 +41,7 @@ class tb_axi_master;
   bit               r_waiting;
   bit               b_waiting;
   bit               in_reset;
+  bit               frozen;
   longint           first_ready        = -1;
   longint           r_stalls;
   longint           b_stalls;
@@ -129,6 +130,9 @@ class tb_axi_master;
     opd_axi_req_t req;
     req = vif.req;
 
+    // An abandoned master holds what it drives until reset
+    if (frozen && vif.rst_ni) return;
+
     if (!vif.rst_ni) begin
       vif.req = '0;
       return;
@@ -190,6 +194,14 @@ class tb_axi_master;
     writes_open = 0;
     r_waiting   = 1'b0;
     b_waiting   = 1'b0;
+  endfunction
+
+  // Stop tracking every transfer but keep each asserted VALID and its payload,
+  // because a stopped controller never takes them and AXI forbids a VALID to
+  // fall before its handshake. Reset releases the master.
+  function void abandon();
+    drop_all();
+    frozen = 1'b1;
   endfunction
 
   function void check_quiet(opd_axi_rsp_t rsp, string when);
@@ -341,8 +353,10 @@ class tb_axi_master;
       check_quiet(rsp, "in reset");
       if (!in_reset) drop_all();
       in_reset = 1'b1;
+      frozen   = 1'b0;
       return;
     end
+    if (frozen) return;
     if (in_reset) begin
       in_reset      = 1'b0;
       first_ready   = -1;

@@ -629,7 +629,7 @@ task automatic test_alert_ref_no_sr(int mode);
           $sformatf(
           "devices saw %0d parity errors, %0d were injected", u_phy.parity_error_count(), own_hits
           ));
-    foreach (master[p]) master[p].drop_all();
+    foreach (master[p]) master[p].abandon();
   end else begin
     check_lines(lines);
     check_alert_end(alert_falls.size(), own_hits);
@@ -856,7 +856,7 @@ task automatic test_alert_ref_storm(int mode);
   foreach (master[p]) begin
     $display("RESULT port %0d: %0d reads and %0d writes left at the fatal stop", p,
              master[p].reads_open, master[p].writes_open);
-    master[p].drop_all();
+    master[p].abandon();
   end
 endtask
 

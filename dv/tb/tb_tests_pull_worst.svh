@@ -235,7 +235,7 @@ task automatic test_alert_ref_pull_worst(int mode);
           $sformatf(
           "devices saw %0d parity errors, %0d were injected", u_phy.parity_error_count(), own_hits
           ));
-    foreach (master[p]) master[p].drop_all();
+    foreach (master[p]) master[p].abandon();
   end else begin
     wait_idle();
     wait_quiet(40, 20000);

@@ -145,11 +145,6 @@ they run and report without failing the suite.
   window would count as one lost REF; this needs tRFC of `ALERT.window` + 1
   cycles or less, which no listed speed bin has, and `a_one_ref_per_window`
   checks it.
-- `alert_ref_pull_worst_2x` seed 10 fails. After the fatal stop the test
-  drops its open AXI transfers, and the testbench master lowers WVALID of a
-  beat that the stopped controller never takes, which `a_w_held` of port 0
-  reports. The fault is in the testbench, not in the controller, and the
-  other fatal-stop runs had no W beat waiting at the stop.
 - The hold check of the layouts keeps 20 ps of the 50 ps clock uncertainty,
   because the cycle jitter cancels between launch and capture of one edge.
 - The unit layouts on record were made with minimum port delays of 150 ps
