@@ -1096,20 +1096,18 @@ listed below.
      - Pass
      - ``ECC_CE_CNT`` rises by 1 for each of 6 scrubbed errors, log valid
        with ``scrub``
-   * - ``scrub_ce_once`` seeds 1 and 3
-     - Fail
-     - 16 and 14 alerts in the pass. ``ECC_CE_CNT`` rose by 23 and 25 for 6
-       demand reads and 16 scrubbed words (22 expected), with 1 and 3 scrub
-       reads of the next line ahead of an old-data read
-   * - ``scrub_ce_once`` seed 2
+   * - ``scrub_ce_once`` seeds 1 to 3
      - Pass
-     - 11 alerts, ``ECC_CE_CNT`` rose by 22. No scrub read came ahead of an
-       old-data read, so this seed does not reach the double count
+     - 13, 11 and 11 alerts in the pass, ``ECC_CE_CNT`` rose by 22 for 6
+       demand reads and 16 scrubbed words, with 2, 2 and 0 scrub reads of
+       the next line ahead of an old-data read. Before the old-data read of
+       a scrub writeback carried its own mark, seeds 1 and 3 rose by 23 and
+       25, and seed 2 met no such order
    * - ``scrub_ce_once_close`` seeds 1 to 3
-     - Fail
-     - ``ECC_CE_CNT`` rose by 24, 25 and 26 for 6 demand reads and 16
-       scrubbed words (22 expected), with 2, 3 and 4 scrub reads of the next
-       line ahead of an old-data read
+     - Pass
+     - ``ECC_CE_CNT`` rose by 22, with 3, 2 and 6 scrub reads of the next
+       line ahead of an old-data read. Before the mark it rose by 24, 25 and
+       26
    * - ``sr_exit_2x``, ``sr_exit_4x``
      - Pass
      - 18 and 22 SRE, 3 idle gaps each from a count that is not a multiple
@@ -3448,12 +3446,12 @@ the table below.
        entry of the urgent read, bounds 130 to 134. The partial write was
        still queued at the urgent AR in 12 of 12 rounds
    * - ``urgent_rob_hold`` seeds 1 to 3
-     - Fail
-     - 1, 3 and 5 of 16 directed rounds over their bound. In seed 1 the
-       urgent read (B_old 70, B_R 2, 31 lines in ``L_U``) ended 397 cycles
-       after its entry and its older 32-line read 395 cycles after it,
-       against a bound of 312. The worst urgent read took 1126 cycles
-       against 368 (seed 3)
+     - Fail (known issue)
+     - 3, 6 and 5 of 16 directed rounds over their bound, at worst 384
+       cycles against 338, 415 against 320 and 478 against 314. Before an
+       urgent burst could start short of its lines, 1, 3 and 5 rounds, in
+       seed 1 397 cycles against 312 (B_old 70, B_R 2, 31 lines in
+       ``L_U``), and at worst 1126 cycles against 368 (seed 3)
    * - ``reset_mid_ids``
      - Pass
      - 

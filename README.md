@@ -75,10 +75,8 @@ The items below are built and run in the top-level tests.
 
 Every figure below comes from the target named beside it. The targets are
 those of the default queue and table sizes (Microarchitecture, section 2.1).
-Every figure below comes from the target named beside it. The synthesis,
-layout and netlist figures were taken before the old-data read of a scrub
-writeback carried its own mark, which adds one bit to each write-queue entry
-and to the read tag (`opd_wr_queue`, `opd_scheduler`, `opd_rd_path`).
+The layout and netlist figures are from commit c95cde6, older than the
+current RTL (see the known issues).
 
 | Measure | Target | Result | Target of make |
 |---|---|---|---|
@@ -113,14 +111,23 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- `urgent_rob_hold` seed 1 fails in 2 of its 16 directed rounds, by 31 and
-  15 cycles against bounds of 326 and 316. A normal burst of ID 7 holds most
-  of the reorder buffer while its lines are read in the normal class, so the
-  lent 32-line burst of ID 0 starts short with the few buffer lines left to
-  it. It then sends its lines only as fast as those buffer lines are read
-  again, which under the urgent load of the other ports (32 to 35 urgent
-  lines in L_U) is slower than R. Lending the class to the normal burst that
-  holds the buffer lines would remove this wait and is not in the design.
+- `urgent_rob_hold` seeds 1 to 3 fail in 3, 6 and 5 of their 16 directed
+  rounds, at worst 384 cycles against a bound of 338, 415 against 320 and
+  478 against 314 (on the RTL before the short start of an urgent burst, 1,
+  3 and 5 rounds, at worst 1126 against 368). A normal burst of another ID
+  holds most of the reorder buffer while its lines are read in the normal
+  class, so the lent 32-line burst starts short with the few buffer lines
+  left to it and then sends its lines only as fast as those lines are read
+  again behind 32 to 35 other urgent lines. Lending the class to the normal
+  burst that holds the buffer lines would remove this wait and is not in
+  the design.
+- The normal read bound of the Interface Specification, section 6.4, is
+  not met under a load of urgent lines. `write_bound_urgent` and
+  `read_bound_urgent` (seeds 1 and 2 of each) report normal reads of up to
+  2412 cycles against a bound of 1550, among them reads with no urgent line
+  ahead of them in their port. The write bound holds in the same runs, with
+  at least 603 cycles of margin. The cause has not been traced, and the two
+  tests stay in the known-issues list.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
@@ -128,30 +135,35 @@ they run and report without failing the suite.
   that rule and fail, because writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
-- `make pnr` has laid out 16 of the 17 units, all of which pass.
-  `opd_rd_path` has no layout after three attempts, because its detailed
-  router needs more memory than the machine has, at four threads
-  (24.3 GB when it was stopped) and at two (24.4 GB); its global route had
-  no overflow and +31.5 ps of setup slack at WC. At 20% core utilization
+- No unit has a layout of the current RTL. `make pnr` laid out 16 of the
+  17 units on commit c95cde6, all of which passed, with minimum port delays
+  of 150 ps on the inputs and 50 ps on the outputs. Since then the RTL of
+  `opd_port_arb`, `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_path`,
+  `opd_init_seq`, `opd_maint`, `opd_top` and `opd_pkg` has changed, and the
+  constraints give 32 ps and -32 ps (Microarchitecture, section 8.1), so
+  every unit needs a new layout with hold repair at its ports.
+  `opd_rd_path` had no layout after three attempts, because its detailed
+  router needed more memory than the machine has, at four threads (24.3 GB
+  when it was stopped) and at two (24.4 GB); its global route had no
+  overflow and +31.5 ps of setup slack at WC. At 20% core utilization
   instead of 10% its global route, run outside `make pnr` with the flow
-  stopped there, has no overflow and +20.0 ps at WC, and halves the route
+  stopped there, had no overflow and +20.0 ps at WC, and halved the route
   boxes of the router; its detailed route has not been run. The `port` and
   `queue` smoke builds of `make netlist` need more than the 10 GB address
-  space per process that the target allows, and have no result on the
-  current RTL. Release 1.0 is therefore not declared.
+  space per process that the target allows. Release 1.0 is therefore not
+  declared.
 - With `REF.enable` clear, which is possible only before init, a second
   self-refresh has no REF between SRX and SRE, which the device forbids.
   This debug setting is not tested. Two REF of one rank inside one alert
   window would count as one lost REF; this needs tRFC of `ALERT.window` + 1
   cycles or less, which no listed speed bin has, and `a_one_ref_per_window`
   checks it.
+- During a controller or PHY update the RTL asserts that CKE does not
+  change, but the testbench models do not check it. No test starts an
+  update on a rank that holds REF of uncertain execution, which then
+  tolerates a shorter handshake (Interface Specification, section 7.6).
 - The hold check of the layouts keeps 20 ps of the 50 ps clock uncertainty,
   because the cycle jitter cancels between launch and capture of one edge.
-- The unit layouts on record were made with minimum port delays of 150 ps
-  on the inputs and 50 ps on the outputs. The current constraints give 32 ps
-  and -32 ps (Microarchitecture, section 8.1), so the hold results at the
-  ports do not carry over, and every unit needs a new layout with hold
-  repair.
 - A REF lost to an alert is not replayed, because the controller cannot
   tell whether the device executed it. It is owed again and counted as
   possibly executed in a spare count (Microarchitecture, section 5.1). No
