@@ -232,14 +232,19 @@ A read enters in the cycle after its AR handshake. A read that exceeds the
 burst or ID limits of its class at the handshake enters instead in the cycle
 in which a read of its port completes and frees what it needs. The master
 applies the limits of section 2.2 of the specification to the reads it sees
-outstanding. Cycles in which the master held RREADY low are subtracted from
+outstanding, and it sees a read outstanding until its last R beat, while the
+design frees the entries when that beat enters its two-beat R output
+register. A waiting read is therefore taken to enter up to two cycles late
+when RREADY is high. Cycles in which the master held RREADY low are subtracted from
 a read, whether or not a beat was waiting, and cycles in which it held BREADY
 low with a response waiting are subtracted from a write. Each REF seen on the
 DFI after the address handshake (the last W beat of a write) adds ``tRFC``,
 and so does a REF to a rank of the request that is less than ``tRFC`` old at
 that cycle. REFs after the handshake are counted on every rank, which is
 looser than the specification for two ranks. The bounds are those of the
-specification, section 6.4, and are listed in the table below.
+specification, section 6.4, and are listed in the table below. The model
+does not apply the later end that the specification allows a write behind
+an older write of its port, so its write check is the stricter one.
 
 .. list-table::
    :header-rows: 1
