@@ -122,12 +122,16 @@ they run and report without failing the suite.
   burst that holds the buffer lines would remove this wait and is not in
   the design.
 - The normal read bound of the Interface Specification, section 6.4, is
-  not met under a load of urgent lines. `write_bound_urgent` and
-  `read_bound_urgent` (seeds 1 and 2 of each) report normal reads of up to
-  2412 cycles against a bound of 1550, among them reads with no urgent line
-  ahead of them in their port. The write bound holds in the same runs, with
-  at least 603 cycles of margin. The cause has not been traced, and the two
-  tests stay in the known-issues list.
+  not met under the loads of `write_bound_urgent` and `read_bound_urgent`
+  (seeds 1 and 2 of each), which report normal reads of up to 2412 cycles
+  against a bound of 1550. The write bound holds in the same runs, with at
+  least 603 cycles of margin. In three failing reads that were traced, the
+  time went before their RD commands, behind the older normal lines of
+  their port, which the port splits in AR order. The bound charges those
+  lines two cycles each (B_R and B_N), while the loaded channel gave the
+  port one line in every 6 to 13 cycles. The misses remain with the urgent
+  stream of `read_bound_urgent` turned off. The bound or the design has to
+  change, and neither has been changed yet.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
