@@ -91,8 +91,8 @@ current RTL (see the known issues).
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 206 runs), assertions on | every run passes but the known issues below | 203 passed and the 3 known failures (`urgent_preempt_*`), in the two-core CI run on commit c95cde6, whose runner passed a run on its exit code and PASS line. With the log also read for simulator errors, `alert_ref_pull_worst_2x` seed 10 fails (known issue) and the other 15 runs that raise the error limit pass. The maintenance unit bench passed its 32 runs | `make ci` (test step), `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.2% of lines and 97.2% of branches over 206 tests, every cover point of the test plan reached, in the same CI run | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +306.6 ps, 0 failing endpoints, 1,159,399 cells, 148,233 um2, on commit 41180bd | `make synth` |
-| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | No path between two units within 400 ps of the clock, so none below 280 ps, with the maintenance request registered. Worst path inside one unit +306.6 ps, from the write queue to the read queue inside `opd_cmd_queue` | `make synth` |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +253.6 ps, 0 failing endpoints, 1,164,710 cells, 149,011 um2, on the current RTL | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | No path between two units within 400 ps of the clock, so none below 280 ps. Worst path inside one unit +253.6 ps, from the write queue to the read queue inside `opd_cmd_queue` | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 41 rows in the same CI run: 37 killed, M19 and M28 proved equivalent by eqy in the same step, M14 and M21 waived. D10 is killed by `lost_sre_credit_4x` seed 3, whose 16 executed lost SREs move the device grid past one interval; in the previous CI run it survived `lost_sre_credit_2x` seed 1, whose three lost SREs moved it by about 700 nCK | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy on the RTL with the configuration copies | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 81.9 minutes (4,916 s, exit 0) on commit c95cde6, beside `make netlist` on other cores. Test build and list 1,968 s, mutant step 2,939 s | `make ci` |
