@@ -499,10 +499,12 @@ The tests are listed below.
        threshold. The least write and read margins are printed with their
        latency and bound
    * - ``read_bound_urgent``
-     - The settings of ``write_bound_urgent``. Port 2 keeps 16 one-line
+     - The settings of ``write_bound_urgent``, seeds 1 and 2. Port 2 keeps 16 one-line
        reads open (``+STREAM_OPEN``) with no gaps and RREADY always high, while ports 0, 1 and
        3 run the random load with 20% writes and 10% of the bursts above the
-       threshold
+       threshold. Seed 3 with ``+RESET_AGES`` is not in the list, because
+       it took 3,057 s against 10 s for the short ages, in the reference
+       model's scan of the outstanding reads
      - Every normal read within its bound of section 3.4. At least 500
        reads, one stream read per 100 cycles and 20 long bursts
 
