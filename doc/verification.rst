@@ -503,8 +503,9 @@ The tests are listed below.
        reads open (``+STREAM_OPEN``) with no gaps and RREADY always high, while ports 0, 1 and
        3 run the random load with 20% writes and 10% of the bursts above the
        threshold. Seed 3 with ``+RESET_AGES`` is not in the list, because
-       it took 3,057 s against 10 s for the short ages, in the reference
-       model's scan of the outstanding reads
+       it took 3,057 s against 10 s for the short ages. The time is thought
+       to go to the reference model's scan of the outstanding reads, which
+       was not profiled
      - Every normal read within its bound of section 3.4. At least 500
        reads, one stream read per 100 cycles and 20 long bursts
 

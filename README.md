@@ -163,9 +163,9 @@ they run and report without failing the suite.
   cycles or less, which no listed speed bin has, and `a_one_ref_per_window`
   checks it.
 - `read_bound_urgent` with the reset `AGE` values (seed 3, `+RESET_AGES`)
-  passed once but took 3,057 s, against about 10 s with short ages, in the
-  reference model's scan of the outstanding reads, so it is not in the test
-  list.
+  passed once but took 3,057 s, against about 10 s with short ages, so it
+  is not in the test list. The time is thought to go to the reference
+  model's scan of the outstanding reads, which was not profiled.
 - During a controller or PHY update the RTL asserts that CKE does not
   change, but the testbench models do not check it. No test starts an
   update on a rank that holds REF of uncertain execution, which then
