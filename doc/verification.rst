@@ -743,6 +743,29 @@ of section 12.3 are from that run.
        RTL just before it and on the RTL of the ``irq_counters`` trace, 7 of
        the 16 exceeded their bound, at most 249 cycles against 268, least
        margin -52 cycles
+   * - ``write_bound_urgent`` seeds 1 and 2
+     - Fail (known issue)
+     - Writes within their bound, least margin 603 and 629 cycles. Normal
+       reads over their bound, least margin -862 and -564 cycles. Before
+       the port arbiter bounded the entry wait of each class, the writes
+       missed theirs by up to 1380 and 718 cycles
+   * - ``write_bound_urgent`` seed 3, reset ``AGE`` values
+     - Pass
+     - Writes at most 1144 cycles, least margin 1930. Normal reads least
+       margin 377
+   * - ``read_bound_urgent`` seeds 1 and 2
+     - Fail (known issue)
+     - 6,938 and 6,534 urgent stream reads. Normal reads over their bound,
+       least margin -516 and -339 cycles. Writes least margin 818 and 725
+   * - ``scrub_rate_load`` seeds 1 and 2
+     - Pass
+     - 19 scrub visits where 17 were due. Before the scrub requests were
+       granted ahead of port lines, 1 and 5 where 17 were due
+   * - ``scrub_rate_load`` seed 3, reads only
+     - Pass
+     - 18 scrub visits where 16 were due. It also passed before the scrub
+       grant was changed, with 18, so this seed does not show the fault at
+       the product sizes
 
 The list was run with ``dv/run_tests.sh``, the script behind the test list
 of ``make test``, at the default ``-O2``. The unit testbenches that ``make
