@@ -683,7 +683,12 @@ list ran 170 tests, of which 163 passed and the 7 then listed in
 ``dv/tests/cases/known_issues.list`` failed. On the current RTL the list of
 204 runs gave 201 passes and the 3 failures of ``urgent_preempt_refresh``
 and ``urgent_preempt_load`` that the known-issues list names, and the rows
-of section 12.3 are from that run.
+of section 12.3 are from that run. On the current RTL, in the coverage build
+of ``make ci``, a list of 232 runs gave 221 passes and the 10 failures that
+the known-issues list names. The 232nd run, ``read_bound_urgent`` seed 3, was
+stopped by hand after 256 s and then left the list (section 5). The rows of
+the queue-entry, scrub-count and update tests are from that run and from a
+run of the affected tests at ``-O2``, which gave the same verdicts.
 
 .. list-table::
    :header-rows: 1
