@@ -93,9 +93,9 @@ current RTL (see the known issues).
 | RTL line and branch coverage | 90% of lines and of branches | 98.4% of lines and 97.9% of branches over the tests of the same CI run, every cover point of the test plan reached. The coverage step of that run failed, because `read_bound_urgent` seed 3 was stopped by hand and left no data file; that run has since left the list | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +253.6 ps, 0 failing endpoints, 1,164,710 cells, 149,011 um2, on the current RTL | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | No path between two units within 400 ps of the clock, so none below 280 ps. Worst path inside one unit +253.6 ps, from the write queue to the read queue inside `opd_cmd_queue` | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | 41 rows in the same CI run: 37 killed, M19 and M28 proved equivalent by eqy in the same step, M14 and M21 waived. D10 is killed by `lost_sre_credit_4x` seed 3, whose 16 executed lost SREs move the device grid past one interval; in the previous CI run it survived `lost_sre_credit_2x` seed 1, whose three lost SREs moved it by about 700 nCK | `make ci` (mutant step) |
-| M19 and M28 equivalent to the design | proof | proved by eqy on the RTL with the configuration copies | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 81.9 minutes (4,916 s, exit 0) on commit c95cde6, beside `make netlist` on other cores. Test build and list 1,968 s, mutant step 2,939 s | `make ci` |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit c95cde6, 41 rows: 37 killed, M19 and M28 proved equivalent by eqy, M14 and M21 waived. In the CI run on the current RTL, M19 and M28 were proved equivalent again and the first 3 rows run (D01, D03, D11) were killed; the other 38 had not finished when this commit was made, so the current RTL has no full mutant result | `make ci` (mutant step) |
+| M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL with the configuration copies, in the CI run | `make mutants` (`mutants/equiv/run.sh`) |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | Not measured to the end on the current RTL. The run started beside a synthesis and the affected tests on other cores, took 3,678 s for the test build and list, and was still in its mutant step after about 95 minutes. On commit c95cde6, 81.9 minutes (4,916 s, exit 0) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | On commit c95cde6, with the earlier minimum port delays and older RTL (see the known issues), 16 of 17 passed, run one at a time with two to five router threads: `opd_dfi_cmd`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (peak 12.0 GB), `opd_regs`, `opd_axi_rd_split` (peak 12.3 GB), `opd_axi_wr_split`, `opd_rd_queue` (worst setup slack +42.0 ps at WC), `opd_bank_timing` (synthesized flat), `opd_scheduler` (+5.0 ps at WC, on a path from input to output), `opd_wr_queue` (peak 15.2 GB), `opd_cmd_queue`, `opd_rob` (+94.1 ps, peak 10.3 GB), `opd_alert_replay` (+153.3 ps), `opd_maint` (+594.9 ps) and `opd_wr_path` (two router threads, peak 16.4 GB). `opd_rd_path` has no result after three attempts: its detailed router was stopped for lack of memory each time, at 24.3 GB with four threads and at 24.4 GB with two, alone on the machine (global route without overflow, +31.5 ps at WC). (Microarchitecture, section 8.3) | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
