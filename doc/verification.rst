@@ -633,9 +633,8 @@ exits non-zero on a failed build, a failed test, a crash, a time limit or a
 log without its result line. The limit is on the CPU time of the test
 (``TEST_TIMEOUT``, 3600 s), so a loaded machine does not fail a test that is
 only slow, and a wall-clock limit ten times longer stops a stalled run. The C++ of the
-build is compiled at ``-O2`` (``TB_OPT`` sets the level), except the
-generated files above 8 MB, which hold the test sequences and stay at
-``-O0`` (section 18.2). With ``COVERAGE=1`` the
+build is compiled at ``-O2`` (``TB_OPT`` sets the level), except any
+generated file above 8 MB, which stays at ``-O0`` (section 18.2). With ``COVERAGE=1`` the
 build adds line coverage and each test writes its data file to ``cov/`` in
 the build folder. When ``ccache`` is installed the C++ is compiled through
 it, with the cache in ``build/ccache`` unless ``CCACHE_DIR`` is set. The
@@ -4180,12 +4179,18 @@ its own reference run as before.
 18.2 Compiler levels and profile
 --------------------------------
 
-The generated C++ of the testbench is compiled at ``-O2`` (``TB_OPT``). The
-test sequences are generated as one coroutine of about 567,000 lines, in one
-file of 41 MB, and every generated file above 8 MB stays at ``-O0``, because
-GCC at a higher level would take far longer on it than the tests gain. Those
-files read the plain header instead of the precompiled one, because GCC
-rejects a precompiled header made at another level.
+The generated C++ of the testbench is compiled at ``-O2`` (``TB_OPT``). Each
+test task carries Verilator's ``no_inline_task`` mark, so it becomes a
+function of its own instead of part of one coroutine that held every test
+sequence. The generated files are then at most 1.5 MB each, about 71 MB in
+all, and the build of the design and testbench took 311 s on four jobs with
+a largest compiler process of 0.6 GB. Before, the test sequences formed one
+coroutine of about 567,000 lines, and the build took 2,049 s on two cores
+with a compiler process of about 10 GB. A generated file above 8 MB would
+still stay at ``-O0``, because GCC at a higher level would take far longer on
+it than the tests gain. Such a file reads the plain header instead of the
+precompiled one, because GCC rejects a precompiled header made at another
+level.
 
 A mutant build compiles the files that differ from the base at ``-O0``. A
 fault that adds or removes a signal or a temporary of the model changes the

@@ -90,22 +90,25 @@ if command -v ccache > /dev/null 2>&1; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
+# IMPURE is expected, because the out-of-line test tasks use the signals of
+# the testbench top
 verilator_args=(
   --timing --assert
   -x-assign unique -x-initial unique
   --threads 1 -j "$jobs" --timescale 1ps/1ps --unroll-count 8
   "${build_args[@]}"
-  -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Werror-USERFATAL
   -Idv/tb -Idv/models
   --top-module tb_top -o tb_top
   "${rtl_args[@]}" "${tb_files[@]}"
 )
 
-# The test sequences become one coroutine of over 500,000 lines, which GCC
-# optimizes for far longer than the tests run, so generated files above 8 MB
-# stay at -O0 and the rest take TB_OPT. Objects at -O0 read the plain header,
-# because GCC rejects a precompiled header made at another level. Make
-# expands $@ for each object.
+# Each test task is kept out of line (no_inline_task), because inlined into
+# the dispatch they formed one coroutine of over 500,000 lines. A generated
+# file above 8 MB still stays at -O0, since GCC would optimize it for far
+# longer than the tests run, and the rest take TB_OPT. Objects at -O0 read
+# the plain header, because GCC rejects a precompiled header made at another
+# level. Make expands $@ for each object.
 make_args=(OPT_SLOW=-O0 "OPT_GLOBAL=$cflags" $make_cache)
 compile_model() {
   local plain="${2:-} $(find "$1" -maxdepth 1 -name '*.cpp' -size +8M -printf '%f ' | sed 's/\.cpp/.o/g')"

@@ -339,6 +339,7 @@ endtask
 // =============================================================================
 
 task automatic test_alert_basic();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -387,6 +388,7 @@ endtask
 // =============================================================================
 
 task automatic test_alert_32banks();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] rows      [32];
@@ -532,6 +534,7 @@ function automatic int read_ahead(longint corrupted);
 endfunction
 
 task automatic test_alert_1600();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -590,6 +593,7 @@ endtask
 // =============================================================================
 
 task automatic test_alert_twice();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -643,6 +647,7 @@ endtask
 // =============================================================================
 
 task automatic test_alert_fatal();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];

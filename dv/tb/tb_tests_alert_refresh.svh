@@ -373,6 +373,7 @@ endtask
 // recovery replays it. Three cycles after the replay the next command
 // carries a parity error again, up to +REF_LOSSES alerts on one REF.
 task automatic test_alert_ref_twice(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -545,6 +546,7 @@ endtask
 // which nothing lowers until reset, so the lost REF that takes a rank to 2L
 // must bring the fatal stop, and no stop may come before it.
 task automatic test_alert_ref_no_sr(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -684,6 +686,7 @@ endtask
 // with the lost mark of the last of them. The device is then late only at
 // the tick after the stop.
 task automatic test_alert_ref_storm(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages      [$];
@@ -867,6 +870,7 @@ endtask
 // REF is locked from CTRL.init_start on, so a write that clears REF.enable
 // after init must complete with pslverr and leave refresh running.
 task automatic test_ref_enable_locked();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [31:0] status;

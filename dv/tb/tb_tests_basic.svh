@@ -7,6 +7,7 @@
 // =============================================================================
 
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   tb_reg_t    regs[$];
   bit [31:0]  data;
   bit [29:0]  pages[$];
@@ -83,6 +84,7 @@ task automatic measure_read(bit [29:0] line, output longint issue, output longin
 endtask
 
 task automatic test_idle_latency();
+  /*verilator no_inline_task*/
   tb_ctrl_t         settings;
   bit        [29:0] pages        [$];
   bit        [29:0] lines        [4];
@@ -162,6 +164,7 @@ endtask
 // =============================================================================
 
 task automatic test_random(bit [NumPorts-1:0] ports, int bursts);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -217,6 +220,7 @@ task automatic burst_pair(int port, bit [35:0] addr, int len, int size, tb_burst
 endtask
 
 task automatic test_bursts();
+  /*verilator no_inline_task*/
   bit [29:0] pages  [$];
   bit [35:0] base;
   int        port;

@@ -117,6 +117,7 @@ endtask
 // The seed draws the page policy, the threshold and, unless +RESET_AGES,
 // the shortened ages
 task automatic test_write_bound_urgent();
+  /*verilator no_inline_task*/
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
   tb_axi_txn           txn;
@@ -155,6 +156,7 @@ endtask
 // and R always ready, while the other ports run the random load with 20%
 // writes
 task automatic test_read_bound_urgent();
+  /*verilator no_inline_task*/
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
   bit           [29:0] line;
@@ -239,6 +241,7 @@ endfunction
 // Twelve lines, each with one flipped bit unless +READS_ONLY, which also
 // leaves the lines clean and turns every burst into a read
 task automatic test_scrub_rate_load();
+  /*verilator no_inline_task*/
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
   bit           [29:0] first;

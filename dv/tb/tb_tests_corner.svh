@@ -55,6 +55,7 @@ endtask
 // replays does not, and the device model checks that the extras follow the
 // SRX.
 task automatic test_alert_ref_sre(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages         [$];
@@ -269,6 +270,7 @@ typedef struct {
 // lends them its class. Every urgent read is held to its bound from the
 // model, whose L_U counts the reads promoted by a line.
 task automatic test_urgent_promote();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit                  open_page;
@@ -441,6 +443,7 @@ endtask
 // The masters fail any R or B that arrives for a request dropped by the
 // reset, and the ports must serve checked traffic after a new init.
 task automatic test_reset_in_recovery();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -539,6 +542,7 @@ endtask
 // about 23 cycles per write. An urgent read of another bank group then meets
 // them at the same class level.
 task automatic test_urgent_write_tie();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] line;

@@ -12,6 +12,7 @@
 // count, so neither a device that ignored it nor one that executed it owes
 // extra REF2x after the recovery.
 task automatic test_alert_sre_2x();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages    [$];
   bit           [29:0] line;
@@ -123,6 +124,7 @@ endtask
 // SRX. Every SRE must come at an even count of REF2x, so no SRX owes extras
 // and the device model never sees an SRE while extras are owed.
 task automatic test_sr_reenter_2x();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -206,6 +208,7 @@ endtask
 // open than its bucket passes in a class bound, and port 1 one-line reads of
 // one ID at rate 3. The model adds the regulator term of each request.
 task automatic test_regulated_bound();
+  /*verilator no_inline_task*/
   tb_ctrl_t      settings;
   tb_regulator_t setting     [NumPorts];
   tb_axi_txn     txn;
@@ -287,6 +290,7 @@ endtask
 // Every write must reach the device within the bound below, and power-down
 // must follow on its idle timer.
 task automatic test_idle_drain();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -542,6 +546,7 @@ endtask
 // traffic runs between the entries, and the device model checks the
 // postponed and pulled-in refreshes of its own count throughout.
 task automatic test_lost_sre(int mode, bit two_ranks);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -661,6 +666,7 @@ endtask
 // after the lost SRE, and the device model fails the extras that the next
 // real entry owes and does not get.
 task automatic test_lost_sre_odd(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -756,6 +762,7 @@ endtask
 // by a command to rank 1 with a parity error. The device has executed each
 // such REF, and recovery sends it again while pull-in is blocked.
 task automatic test_lost_ref_blocked(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -838,6 +845,7 @@ endtask
 // reaches self-refresh, and the run goes on from there. Rank 0 is then busy as long, and reads are
 // checked throughout.
 task automatic test_lost_sre_worst(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -934,6 +942,7 @@ endtask
 // The partial interval before each SRE must not be lost, which the device
 // model checks as postponed refreshes of its own count.
 task automatic test_sr_short_wakes(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];

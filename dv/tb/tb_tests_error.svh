@@ -39,6 +39,7 @@ endtask
 // =============================================================================
 
 task automatic test_ecc_ce();
+  /*verilator no_inline_task*/
   bit           [29:0] pages     [$];
   bit           [29:0] line;
   bit           [31:0] ce_before;
@@ -101,6 +102,7 @@ endtask
 // =============================================================================
 
 task automatic test_ecc_ue();
+  /*verilator no_inline_task*/
   bit           [ 29:0] pages      [$];
   bit           [ 29:0] line;
   bit           [ 31:0] ue_before;
@@ -186,6 +188,7 @@ endtask
 // passing random test means something. Both planted faults are counted and
 // then taken back from the error count.
 task automatic test_tb_selfcheck();
+  /*verilator no_inline_task*/
   bit [29:0] pages[$];
   bit [29:0] line;
   bit [511:0] data;

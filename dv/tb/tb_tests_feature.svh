@@ -57,14 +57,14 @@ endfunction
 
 function automatic void drive_update_ack(bit value);
   update_ack = value;
-  if (value) force dfi_ctrlupd_ack = 1'b1;
-  else force dfi_ctrlupd_ack = 1'b0;
+  ctrlupd_ack_held  = 1'b1;
+  ctrlupd_ack_value = value;
 endfunction
 
 function automatic void drive_lowpower_ack(bit value);
   lowpower_ack = value;
-  if (value) force dfi_lp_ctrl_ack = 1'b1;
-  else force dfi_lp_ctrl_ack = 1'b0;
+  lp_ctrl_ack_held  = 1'b1;
+  lp_ctrl_ack_value = value;
 endfunction
 
 function automatic int plan_mode(int mode);
@@ -370,6 +370,7 @@ task automatic regulator_run(bit [NumPorts-1:0] ports, int warmup, int window,
 endtask
 
 task automatic test_regulators();
+  /*verilator no_inline_task*/
   tb_ctrl_t      settings;
   tb_regulator_t setting   [NumPorts];
   int            lines     [NumPorts];
@@ -542,6 +543,7 @@ function automatic int check_mrs_spacing();
 endfunction
 
 task automatic test_runtime_mrs();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t          cfg;
   tb_ctrl_t              settings;
   tb_mr_set_t            initial_mr;
@@ -620,6 +622,7 @@ endtask
 // =============================================================================
 
 task automatic test_ctrlupd();
+  /*verilator no_inline_task*/
   bit       [29:0] pages   [$];
   int              interval;
   int              quiet_bound;
@@ -694,7 +697,7 @@ task automatic test_ctrlupd();
   if (update_acked == 0 || update_unacked == 0)
     tb_log::error("both acknowledged and unacknowledged updates must be seen");
   update_on = 1'b0;
-  release dfi_ctrlupd_ack;
+  ctrlupd_ack_held = 1'b0;
   u_phy.set_ctrlupd_forced(1'b0);
 endtask
 
@@ -781,6 +784,7 @@ task automatic urgent_across_recovery(tb_axi_txn reads[$]);
 endtask
 
 task automatic test_irq_counters();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t         cfg;
   tb_ctrl_t             settings;
   tb_mrs_t              mrs;
@@ -1121,6 +1125,7 @@ task automatic wake_check(bit [29:0] pages[$]);
 endtask
 
 task automatic test_dfi_lp();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages [$];
   int                  slept;
@@ -1189,7 +1194,7 @@ task automatic test_dfi_lp();
                             watch_srx_in_lp));
   check_refresh_totals();
   lowpower_on = 1'b0;
-  release dfi_lp_ctrl_ack;
+  lp_ctrl_ack_held = 1'b0;
 endtask
 
 // =============================================================================
@@ -1197,6 +1202,7 @@ endtask
 // =============================================================================
 
 task automatic test_urgent_qos();
+  /*verilator no_inline_task*/
   tb_ctrl_t        settings;
   bit       [29:0] line;
   bit       [31:0] urgent_before;

@@ -112,6 +112,7 @@ endfunction
 // makes the controller replay R. R entered its queue before W, because it
 // read the DRAM while W was queued, so it must return the line from before W.
 task automatic test_alert_war();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages        [$];
@@ -274,6 +275,7 @@ endtask
 // The SRE of an idle rank fails parity while writes for the rank arrive. The
 // device stays in power-down, so the rank must be refreshed as before.
 task automatic test_alert_sre();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages       [$];
   bit           [29:0] line;
@@ -380,6 +382,7 @@ function automatic void row_reads(int rank, int bg, int ba, int row, longint fir
 endfunction
 
 task automatic test_urgent_stream();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages         [$];
@@ -576,6 +579,7 @@ endtask
 // =============================================================================
 
 task automatic test_ref_off_init();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -602,6 +606,7 @@ endtask
 // =============================================================================
 
 task automatic test_scrub_ce_count();
+  /*verilator no_inline_task*/
   bit           [29:0] pages      [$];
   bit           [29:0] first;
   bit           [29:0] line;
@@ -655,6 +660,7 @@ endtask
 // four, when the traffic stops. Every SRE must still come at a whole count,
 // so no exit owes extra refreshes.
 task automatic test_sr_exit(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages     [$];
   int                  waited;
@@ -773,6 +779,7 @@ task automatic channel_mrs(tb_dram_cfg_t cfg, output int cycles);
 endtask
 
 task automatic test_mrs_channel();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        base;
   tb_dram_cfg_t        cfg;
   tb_mr_set_t          mrs;
@@ -862,6 +869,7 @@ endtask
 // fails an SRE with extras owed and extras still owed one interval after
 // SRX, and the test checks the second itself as well.
 task automatic test_mrs_mr3_refresh(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   tb_mr_set_t          initial_mr;

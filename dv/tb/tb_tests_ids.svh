@@ -79,6 +79,7 @@ task automatic s6_start(ref bit [29:0] read_pages[$]);
 endtask
 
 task automatic test_s6_other_id();
+  /*verilator no_inline_task*/
   bit        [29:0] read_pages[$];
   int               delays    [6] = '{1, 4, 16, 40, 80, 120};
   tb_axi_txn        normal;
@@ -112,6 +113,7 @@ endtask
 // =============================================================================
 
 task automatic test_s6_same_id();
+  /*verilator no_inline_task*/
   bit        [29:0] read_pages[$];
   int               delays    [6] = '{1, 4, 16, 40, 80, 120};
   tb_axi_txn        normal;
@@ -155,6 +157,7 @@ endtask
 // =============================================================================
 
 task automatic test_rand_ids();
+  /*verilator no_inline_task*/
   tb_ctrl_t        settings;
   bit       [29:0] pages    [$];
   int              bursts;
@@ -187,6 +190,7 @@ endtask
 // =============================================================================
 
 task automatic test_urgent_bound_qos();
+  /*verilator no_inline_task*/
   bit        [29:0] read_pages [$];
   bit        [29:0] write_pages[$];
   bit        [29:0] line;
@@ -241,6 +245,7 @@ endtask
 // =============================================================================
 
 task automatic test_rob_full_urgent();
+  /*verilator no_inline_task*/
   bit        [29:0] pages  [$];
   tb_axi_txn        normal [$];
   tb_axi_txn        urgent;
@@ -297,6 +302,7 @@ endtask
 // in the normal class waits behind them, while the normal read of its line and
 // then the urgent read of the same ID arrive on port 0
 task automatic test_lend_chain();
+  /*verilator no_inline_task*/
   bit        [29:0] pages  [$];
   bit        [29:0] line;
   tb_axi_txn        write;
@@ -401,6 +407,7 @@ function automatic int port_mid_burst(int min_ids);
 endfunction
 
 task automatic test_reset_mid_ids();
+  /*verilator no_inline_task*/
   bit        [29:0] pages   [$];
   bit        [29:0] line;
   tb_apb_op         first_op;
@@ -484,6 +491,7 @@ endtask
 // =============================================================================
 
 task automatic test_alert_mid_ids();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages [$];

@@ -152,6 +152,7 @@ endtask
 // replayed. Rank 1 is then kept busy past the postpone limit and finally
 // sleeps and wakes.
 task automatic test_lost_sre_rank1(int mode);
+  /*verilator no_inline_task*/
   bit [29:0] pages[$];
   bit [29:0] lines[$];
   longint    sre_cycle;
@@ -241,6 +242,7 @@ endtask
 // cycles later by a command to rank 0 with a parity error, so the device
 // executes each of them and recovery sends it again. Two rounds.
 task automatic test_lost_ref_blocked_rank1(int mode);
+  /*verilator no_inline_task*/
   bit [29:0] pages[$];
   bit [29:0] lines[$];
   longint    sre_cycle;
@@ -301,6 +303,7 @@ endtask
 // the recovery of each SRE lost in doubt loads, and nothing lowers it, so
 // once that reaches twice the pull-in limit no SRE may come.
 task automatic test_lost_sre_worst_rank1(int mode);
+  /*verilator no_inline_task*/
   bit [29:0] pages[$];
   bit [29:0] lines[$];
   longint    sre_cycle;
@@ -408,6 +411,7 @@ endtask
 // together. Four rounds, then both ranks sleep through short wakes of rank
 // 1 for the postpone limit.
 task automatic test_lost_sre_both(int mode);
+  /*verilator no_inline_task*/
   bit [29:0] pages[$];
   bit [29:0] lines[$];
   bit [29:0] line;

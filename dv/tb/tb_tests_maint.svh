@@ -281,6 +281,7 @@ endfunction
 
 // tREFI is shortened in the register and the device alike, tRFC stays real
 task automatic test_refresh(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -309,6 +310,7 @@ endtask
 // =============================================================================
 
 task automatic test_refresh_idle();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t cfg;
   int           early    [2];
   int           settle;
@@ -358,6 +360,7 @@ task automatic zq_gaps(int r, int from, output longint shortest, output longint 
 endtask
 
 task automatic test_zq();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages         [$];
   int                  interval;
@@ -436,6 +439,7 @@ endtask
 // =============================================================================
 
 task automatic test_powerdown();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages       [$];
   int                  waited;
@@ -484,6 +488,7 @@ endtask
 // =============================================================================
 
 task automatic test_selfrefresh();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages       [$];
   int                  waited;
@@ -544,6 +549,7 @@ endtask
 // Writes arrive around the moment the idle rank goes to self-refresh, while
 // a scrub read of the same rank falls due. The offset sweeps the entry window.
 task automatic test_selfref_queued();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages       [$];
   bit           [29:0] line;
@@ -632,6 +638,7 @@ endtask
 // =============================================================================
 
 task automatic test_scrub();
+  /*verilator no_inline_task*/
   bit           [29:0] pages      [$];
   bit           [29:0] first;
   bit           [29:0] line;
@@ -702,6 +709,7 @@ endtask
 // =============================================================================
 
 task automatic test_scrub_ue_then_read();
+  /*verilator no_inline_task*/
   bit           [ 29:0] pages      [$];
   bit           [ 29:0] line;
   bit           [ 31:0] ue_before;
@@ -792,6 +800,7 @@ endtask
 // Three ports keep the rank busy so every REF is forced, while the urgent
 // port keeps reads outstanding across each deadline
 task automatic test_refresh_urgent();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] read_pages  [$];
@@ -875,6 +884,7 @@ endtask
 // pass, then a burst of writes forces a drain. R1 entered before V1 and R2
 // entered between V1 and V2, so R1 returns V0 and R2 returns V1.
 task automatic test_same_id_order();
+  /*verilator no_inline_task*/
   tb_ctrl_t         settings;
   bit        [29:0] pages      [$];
   bit        [29:0] hit_page;
@@ -965,6 +975,7 @@ endtask
 // Port 2 keeps the controller in read mode, so W1 and W2 stay queued under
 // the high watermark when the urgent read of their line arrives
 task automatic test_urgent_chain();
+  /*verilator no_inline_task*/
   tb_ctrl_t         settings;
   bit        [29:0] pages      [$];
   bit        [29:0] line;
@@ -1050,6 +1061,7 @@ endtask
 // =============================================================================
 
 task automatic test_scrub_race();
+  /*verilator no_inline_task*/
   bit           [29:0] pages      [$];
   bit           [29:0] first;
   bit           [29:0] line;

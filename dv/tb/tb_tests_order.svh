@@ -24,6 +24,7 @@ endfunction
 // The partial write and the full write come from different ports, so their
 // order is free, and the read may fall anywhere around them
 task automatic test_same_line_race();
+  /*verilator no_inline_task*/
   bit        [ 29:0] pages        [$];
   bit        [ 29:0] line;
   bit        [511:0] initial_data;
@@ -147,6 +148,7 @@ task automatic r1_case(bit [29:0] line, int shape, bit read_after_b);
 endtask
 
 task automatic test_r1_chain();
+  /*verilator no_inline_task*/
   tb_ctrl_t settings;
   bit [29:0] pages[$];
   bit [29:0] line;
@@ -181,6 +183,7 @@ endtask
 // =============================================================================
 
 task automatic test_r4_fwd_stream();
+  /*verilator no_inline_task*/
   tb_ctrl_t         settings;
   bit        [29:0] stream_pages    [2] [$];
   bit        [29:0] all_pages       [$];
@@ -262,6 +265,7 @@ task automatic filler_step(bit [29:0] page, int cycles);
 endtask
 
 task automatic test_r5_retire();
+  /*verilator no_inline_task*/
   bit [29:0] pages[$];
   bit [29:0] line;
   tb_axi_txn write;
@@ -290,6 +294,7 @@ endtask
 // =============================================================================
 
 task automatic test_reset_mid();
+  /*verilator no_inline_task*/
   tb_ctrl_t         settings;
   bit        [29:0] pages         [$];
   bit        [29:0] line;

@@ -7,6 +7,7 @@
 // =============================================================================
 
 task automatic test_tccd_l(bit slow);
+  /*verilator no_inline_task*/
   tb_ctrl_t         settings;
   bit        [29:0] pages      [$];
   bit        [29:0] lines      [$];
@@ -101,6 +102,7 @@ function automatic bit [29:0] stream_line(bit [29:0] base, int stream, int k, in
 endfunction
 
 task automatic test_seq_bw();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit                  split;
@@ -221,6 +223,7 @@ function automatic real w_refused_share();
 endfunction
 
 task automatic test_urgent_bound();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit                  open_page;
@@ -354,6 +357,7 @@ endtask
 // =============================================================================
 
 task automatic test_rand_bw();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t         cfg;
   bit            [29:0] pages     [$];
   tb_ideal_sched        ideal;

@@ -133,6 +133,7 @@ function automatic void expect_cas(string name, tb_cmd_t cmds[$], tb_cmd_e expec
 endfunction
 
 task automatic test_page_closed();
+  /*verilator no_inline_task*/
   bit        disturbed;
   tb_cmd_t   cmds [$];
   bit [29:0] lines[$];
@@ -238,6 +239,7 @@ function automatic void check_open_stream(string name, tb_cmd_t cmds[$], bit exa
 endfunction
 
 task automatic test_page_open();
+  /*verilator no_inline_task*/
   tb_cmd_t   cmds    [$];
   tb_cmd_t   all     [$];
   bit [29:0] lines   [$];
@@ -407,6 +409,7 @@ task automatic timer_case(string name, bit write, bit [29:0] lines[$], int spaci
 endtask
 
 task automatic test_page_timer();
+  /*verilator no_inline_task*/
   int        checked;
   int        timer;
   bit [29:0] lines  [$];
@@ -447,6 +450,7 @@ endtask
 
 // Two sequential read streams, one per rank, offered alternately
 task automatic test_rank_run();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t         cfg;
   tb_ctrl_t             settings;
   bit            [29:0] base      [2];
@@ -677,6 +681,7 @@ task automatic watermark_phase(int hi, int lo, int dmin, int dmax, bit [29:0] re
 endtask
 
 task automatic test_watermarks();
+  /*verilator no_inline_task*/
   tb_ctrl_t        settings;
   bit       [29:0] reads     [$];
   bit       [29:0] writes    [$];

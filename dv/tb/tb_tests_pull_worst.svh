@@ -126,6 +126,7 @@ endtask
 // mode, which leaves a forced REF lost after its tick the time to be granted
 // again before the next.
 task automatic test_alert_ref_pull_worst(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];

@@ -394,6 +394,7 @@ endfunction
 // fixed grid. Rounds alternate between a burst timed against the PDE that
 // follows a primer read and a burst timed against the REF of the next tick.
 task automatic test_maint_race_pd();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [2] [$];
@@ -506,6 +507,7 @@ endtask
 // Rounds start with the rank in self-refresh. A primer read wakes it, and
 // the burst is timed against the SRX of that wake or the SRE that follows.
 task automatic test_maint_race_sr();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages   [$];
   tb_axi_txn           primer;
@@ -613,7 +615,7 @@ task automatic test_maint_race_sr();
     tb_log::error($sformatf("%0d extra REF owed at the end", owed));
   check_refresh_totals();
   lowpower_on = 1'b0;
-  release dfi_lp_ctrl_ack;
+  lp_ctrl_ack_held = 1'b0;
 endtask
 
 // =============================================================================
@@ -624,6 +626,7 @@ endtask
 // pulled-in REF on a fixed grid. A read on port 0, which never holds RREADY
 // low, is sent at each offset around it.
 task automatic test_maint_race_ref();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages    [2] [$];
   bit           [29:0] all_pages[$];
@@ -756,6 +759,7 @@ endfunction
 // no chip select and no parity, so around a PDE the error lands on the PREA
 // ahead of it or on the first command of the burst.
 task automatic test_maint_race_alert();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages       [       $];

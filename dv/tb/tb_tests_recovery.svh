@@ -66,6 +66,7 @@ endtask
 // first command after the REF, which the other rank takes inside tRFC.
 // Reads and writes for the refreshed rank are queued throughout.
 task automatic test_alert_refresh(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages     [$];
@@ -176,6 +177,7 @@ task automatic check_window_range();
 endtask
 
 task automatic test_alert_window(string which);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -234,6 +236,7 @@ endtask
 // A per-rank MRS changes RTT_PARK (A8:A6) of rank 1 only. A recovery that
 // touches both ranks must leave each rank with its own MR5.
 task automatic test_alert_mr5_rank();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   tb_mr_set_t          initial_mr;
@@ -330,6 +333,7 @@ endfunction
 // 128 cycles from AR plus that time for each such alert, and every other
 // read to 128 cycles. The model checks the full bound from entry as well.
 task automatic test_alert_urgent();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] line;
@@ -450,6 +454,7 @@ endtask
 // the device owes and does not get fail its check at tXS + extras x tRFC +
 // one interval after SRX.
 task automatic test_ref_replay_sre(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -601,6 +606,7 @@ endfunction
 // RD corrupted. The window decides how much of PRE, ACT and CAS is lost.
 // The round counts as a hit when the lost commands are those of the variant.
 task automatic test_alert_reopen(string which);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] lines     [$];

@@ -76,6 +76,7 @@ function automatic int scrub_once_overtakes(bit [29:0] first, longint from);
 endfunction
 
 task automatic test_scrub_ce_once(bit alerts);
+  /*verilator no_inline_task*/
   tb_ctrl_t            settings;
   bit           [29:0] pages      [$];
   bit           [29:0] scrub_page [$];

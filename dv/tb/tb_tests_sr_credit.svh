@@ -153,6 +153,7 @@ localparam int KeepMinShort = 8;
 // counts as one with the full credit at P - 2 pulled in or more, because a
 // tick can pass between the last pull-in and the SRE.
 task automatic test_sr_credit_kept(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] all_pages[$];
@@ -263,6 +264,7 @@ localparam int LostCreditIntervals = 20;
 // traffic, real self-refresh entries and a busy stretch past the postpone
 // limit.
 task automatic test_lost_sre_credit(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -490,6 +492,7 @@ localparam int BudgetStopCycles = 16;
 localparam int BudgetAfterIntervals = 20;
 
 task automatic test_alert_ref_budget(int mode);
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages      [$];

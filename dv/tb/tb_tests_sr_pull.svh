@@ -95,6 +95,7 @@ endfunction
 // refresh interval in the first half of the rounds and between two and four
 // intervals in the second. +NO_PULL_IN clears REF.pull_in for a control run.
 task automatic test_sr_pull_credit();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [2] [$];

@@ -150,6 +150,7 @@ endfunction
 // Two ranks, reset values otherwise, no AXI traffic. The first request comes
 // in the cycle after initialization, while both idle ranks pull in their REF.
 task automatic test_upd_phy_hold();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t cfg;
   int           hold;
   int           updates;
@@ -201,6 +202,7 @@ endfunction
 // because the acknowledge stays high until the falling request has reached
 // the controller.
 task automatic test_upd_phy_longest();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -254,6 +256,7 @@ endtask
 // 4000 cycles. The first request is placed early by a short interval, so it
 // falls among the pulled-in REF after initialization.
 task automatic test_upd_ctrl_hold();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages    [$];
   int                  interval;
@@ -318,6 +321,7 @@ endtask
 // controller updates every 2500, each held up to 200 cycles. Longer holds
 // would break the normal read bound, which has no update term.
 task automatic test_rand_updates();
+  /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
@@ -459,6 +463,7 @@ endtask
 // eight rows of four banks, so row misses keep a backlog, then one-line
 // writes, each phase followed by idle.
 task automatic test_status_quiesced();
+  /*verilator no_inline_task*/
   bit        [29:0] pages    [$];
   bit        [29:0] lines    [$];
   bit        [29:0] written  [$];

@@ -554,6 +554,7 @@ endtask
 // after a few of them have reached the DFI an urgent read of row Y of that
 // bank arrives while the drain goes on.
 task automatic test_urgent_preempt_row();
+  /*verilator no_inline_task*/
   tb_axi_txn reads[$];
   tb_axi_txn urgent;
   bit [15:0] target;
@@ -606,6 +607,7 @@ endtask
 // writes the other banks of that group, so the last write before the reads
 // is often in their group.
 task automatic test_urgent_preempt_group();
+  /*verilator no_inline_task*/
   tb_axi_txn reads[$];
   tb_axi_txn first;
   tb_axi_txn second;
@@ -681,6 +683,7 @@ task automatic preempt_load(int cycles, ref tb_axi_txn reads[$], output real occ
 endtask
 
 task automatic test_urgent_preempt_load();
+  /*verilator no_inline_task*/
   tb_axi_txn reads[$];
   real       occupancy;
   int        cycles;
@@ -698,6 +701,7 @@ endtask
 // common, so write slots fall due while urgent reads wait. The urgent bound
 // of the model then does not apply, because it assumes the reset AGE values.
 task automatic test_urgent_preempt_aged();
+  /*verilator no_inline_task*/
   tb_axi_txn reads[$];
   real       occupancy;
   int        cycles;
@@ -713,6 +717,7 @@ endtask
 // tREFI of 3120 nCK puts a REF every 780 cycles, so refreshes fall due
 // while urgent reads wait in a drain
 task automatic test_urgent_preempt_refresh();
+  /*verilator no_inline_task*/
   tb_axi_txn reads[$];
   real       occupancy;
   int        cycles;

@@ -72,6 +72,7 @@ task automatic rob_hold_round(bit [29:0] pages[$], ref tb_axi_txn urgent[$]);
 endtask
 
 task automatic test_urgent_rob_hold();
+  /*verilator no_inline_task*/
   tb_ctrl_t        settings;
   bit       [29:0] pages   [$];
   tb_axi_txn       urgent  [$];

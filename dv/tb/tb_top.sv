@@ -62,6 +62,8 @@ module tb_top;
   logic                                       dfi_lp_ctrl_req;
   logic         [          3:0]               dfi_lp_ctrl_wakeup;
   logic                                       dfi_lp_ctrl_ack;
+  logic                                       phy_ctrlupd_ack;
+  logic                                       phy_lp_ctrl_ack;
   logic                                       irq;
 
   tb_dram_cfg_t                               dram_cfg;
@@ -149,14 +151,23 @@ module tb_top;
       .dfi_init_start    (dfi_init_start),
       .dfi_init_complete (dfi_init_complete),
       .dfi_ctrlupd_req   (dfi_ctrlupd_req),
-      .dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
+      .dfi_ctrlupd_ack   (phy_ctrlupd_ack),
       .dfi_phyupd_req    (dfi_phyupd_req),
       .dfi_phyupd_type   (dfi_phyupd_type),
       .dfi_phyupd_ack    (dfi_phyupd_ack),
       .dfi_lp_ctrl_req   (dfi_lp_ctrl_req),
       .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
-      .dfi_lp_ctrl_ack   (dfi_lp_ctrl_ack)
+      .dfi_lp_ctrl_ack   (phy_lp_ctrl_ack)
   );
+
+  // Acknowledges that a test drives in place of the PHY
+  bit ctrlupd_ack_held = 1'b0;
+  bit ctrlupd_ack_value = 1'b0;
+  bit lp_ctrl_ack_held = 1'b0;
+  bit lp_ctrl_ack_value = 1'b0;
+
+  assign dfi_ctrlupd_ack = ctrlupd_ack_held ? ctrlupd_ack_value : phy_ctrlupd_ack;
+  assign dfi_lp_ctrl_ack = lp_ctrl_ack_held ? lp_ctrl_ack_value : phy_lp_ctrl_ack;
 
   tb_dfi_monitor u_mon (
       .clk             (clk),

@@ -166,13 +166,6 @@ they run and report without failing the suite.
   passed once but took 3,057 s, against about 10 s with short ages, so it
   is not in the test list. The time is thought to go to the reference
   model's scan of the outstanding reads, which was not profiled.
-- The test sequences compile into one function of an 85 MB file. In the
-  two-core CI run on the current RTL the coverage build took 2,049 s and
-  the build and list 3,678 s, against 1,968 s for both on commit c95cde6.
-  A mutant that changes the header of the design's root class recompiles
-  that file at -O0, which took over 14 minutes for D04 and M01, so the
-  mutant step and the `.ci/run` wall time of 90 minutes are at risk. That
-  run had not finished its mutant step when this commit was made.
 - During a controller or PHY update the RTL asserts that CKE does not
   change, but the testbench models do not check it. No test starts an
   update on a rank that holds REF of uncertain execution, which then
