@@ -321,8 +321,9 @@ class tb_axi_master;
     found = 1'b0;
     foreach (read_queue[i]) begin
       if (!found && read_queue[i].id == txn.id) begin
-        read_queue[i].t_prev = now;
-        found                = 1'b1;
+        read_queue[i].t_prev     = now;
+        read_queue[i].stall_prev = r_stalls;
+        found                    = 1'b1;
       end
     end
     reads_open--;
@@ -376,6 +377,7 @@ class tb_axi_master;
       txn.t_addr     = now;
       txn.stall_mark = r_stalls;
       txn.ref_mark   = tb_log::refreshes;
+      txn.ref_marks  = model.ref_count;
       read_queue.push_back(txn);
       model.on_ar(txn);
       txn.ref_running = model.refresh_running(txn, now);
@@ -415,6 +417,7 @@ class tb_axi_master;
         txn.t_wlast    = now;
         txn.stall_mark = b_stalls;
         txn.ref_mark   = tb_log::refreshes;
+        txn.ref_marks  = model.ref_count;
         txn.ref_running = model.refresh_running(txn, now);
         void'(w_queue.pop_front());
         w_beat = 0;
@@ -478,7 +481,10 @@ class tb_axi_master;
         txn.t_done = now;
         txn.done   = 1'b1;
         void'(write_queue.pop_front());
-        if (write_queue.size() != 0) write_queue[0].t_prev = now;
+        if (write_queue.size() != 0) begin
+          write_queue[0].t_prev     = now;
+          write_queue[0].stall_prev = b_stalls;
+        end
         writes_open--;
         model.on_b(txn,
                    now - (txn.t_wlast > txn.t_addr ? txn.t_wlast : txn.t_addr) -

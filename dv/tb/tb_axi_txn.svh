@@ -59,7 +59,9 @@ class tb_axi_txn;
   int                         aw_hold;
   longint                     stall_mark;
   longint                     stall_done;
+  longint                     stall_prev;
   longint                     ref_mark;
+  longint                     ref_marks       [2];
   int                         ref_running;
 
   // Terms of the read bounds, in R beats

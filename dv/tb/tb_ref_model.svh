@@ -66,12 +66,9 @@ class tb_ref_model;
   int unsigned    beats_checked;
   int             coverage[string];
 
-  // ZQCS per rank and cycles with an update in progress, counted by the
-  // testbench, and their values at each AR
+  // ZQCS per rank, counted by the testbench, and their values at each AR
   longint         zq_seen[2];
-  longint         update_high;
   longint         zq_mark[int unsigned];
-  longint         update_mark[int unsigned];
 
   // Regulator rate per port, 0 while the regulator is disabled, and the
   // requests of each port from their address handshake until well after
@@ -80,8 +77,14 @@ class tb_ref_model;
   tb_axi_txn      port_txns[4][$];
   int             port_urgent[4];
 
-  // REF cycles per rank while they run
+  // REF cycles per rank while they run, and REF commands per rank
   longint         ref_cycles[2][$];
+  longint         ref_count [2];
+
+  // First and last cycle of every update handshake
+  longint         update_first[$];
+  longint         update_last [$];
+  bit             update_on;
 
   // Line requests in the order of their address handshakes
   bit             trace_on;
@@ -201,36 +204,78 @@ class tb_ref_model;
     if (txn.decerr || txn.segments.size() == 0) return;
     note_line_reads(txn);
     where = map.decode(txn.segments[0].line);
-    zq_mark[txn.uid]     = zq_seen[where.rank];
-    update_mark[txn.uid] = update_high;
+    zq_mark[txn.uid] = zq_seen[where.rank];
   endfunction
 
   function void note_refresh(int rank, longint cycle);
+    ref_count[rank]++;
     while (ref_cycles[rank].size() > 0 && cycle - ref_cycles[rank][0] >= rfc_cycles)
       void'(ref_cycles[rank].pop_front());
     ref_cycles[rank].push_back(cycle);
+  endfunction
+
+  function void request_ranks(tb_axi_txn txn, output bit ranks[2]);
+    tb_daddr_t where;
+    ranks = '{1'b0, 1'b0};
+    foreach (txn.segments[s]) begin
+      where = map.decode(txn.segments[s].line);
+      ranks[where.rank & 1] = 1'b1;
+    end
   endfunction
 
   // A REF of a rank of the request that is still running when the bound
   // starts counts like one issued later. The REF counter is sampled in the
   // same cycle, so a REF of that cycle is among the running ones.
   function int refresh_running(tb_axi_txn txn, longint start);
-    tb_daddr_t where;
-    bit        ranks[2];
-    foreach (txn.segments[s]) begin
-      where = map.decode(txn.segments[s].line);
-      ranks[where.rank & 1] = 1'b1;
-    end
+    bit ranks[2];
+    int running;
+    request_ranks(txn, ranks);
+    running = 0;
     for (int r = 0; r < 2; r++) begin
       if (!ranks[r]) continue;
       foreach (ref_cycles[r][i]) begin
         if (ref_cycles[r][i] <= start && start - ref_cycles[r][i] < rfc_cycles) begin
           hit("refresh running at the start of a bound");
-          return 1;
+          running++;
+          break;
         end
       end
     end
-    return 0;
+    return running;
+  endfunction
+
+  // tRFC for every REF to a rank of the request since its mark. A REF to the
+  // other rank does not count.
+  function longint refresh_term(tb_axi_txn txn);
+    bit     ranks[2];
+    longint count;
+    request_ranks(txn, ranks);
+    count = txn.ref_running;
+    for (int r = 0; r < 2; r++) if (ranks[r]) count += ref_count[r] - txn.ref_marks[r];
+    return rfc_cycles * count;
+  endfunction
+
+  function void note_update(bit high, longint cycle);
+    if (high && !update_on) begin
+      update_first.push_back(cycle);
+      update_last.push_back(cycle);
+    end else if (high) begin
+      update_last[update_last.size()-1] = cycle;
+    end
+    update_on = high;
+  endfunction
+
+  // Each update high between the start and the end of a bound adds its whole
+  // high time and ALERT.window + 34 cycles
+  function longint update_term(longint start, longint stop);
+    longint extra;
+    extra = 0;
+    foreach (update_first[u]) begin
+      if (update_first[u] > stop || update_last[u] < start) continue;
+      extra += update_last[u] - update_first[u] + 1 + alert_window + 34;
+    end
+    if (extra > 0) hit("bound extended by an update");
+    return extra;
   endfunction
 
   function void note_request(tb_axi_txn txn);
@@ -388,12 +433,9 @@ class tb_ref_model;
   function longint urgent_allowance(tb_axi_txn txn);
     tb_daddr_t where;
     longint    extra;
-    longint    high;
     if (!zq_mark.exists(txn.uid)) return 0;
     where = map.decode(txn.segments[0].line);
-    extra = 64 * (zq_seen[where.rank] - zq_mark[txn.uid]);
-    high  = update_high - update_mark[txn.uid];
-    if (high > 0) extra += alert_window + 34 + high;
+    extra = 64 * (zq_seen[where.rank] - zq_mark[txn.uid]) + update_term(txn.t_addr, txn.t_done);
     if (extra > 0) hit("urgent bound extended by ZQCS or update");
     return extra;
   endfunction
@@ -502,11 +544,12 @@ class tb_ref_model;
 
   // A burst cannot finish before the response ahead of it (B of its port, R
   // of its port and ID). Its bound then runs from that completion with 2n
-  // cycles for its own lines.
+  // cycles for its own lines. Stalls up to that completion are left out, as
+  // they are from the latency.
   function longint queued_bound(tb_axi_txn txn, longint bound, longint start);
     longint behind;
     if (txn.t_prev < 0) return bound;
-    behind = txn.t_prev - start + 2 * txn.lines();
+    behind = txn.t_prev - start - (txn.stall_prev - txn.stall_mark) + 2 * txn.lines();
     if (behind > bound) hit("bound extended behind an earlier burst");
     return (behind > bound) ? behind : bound;
   endfunction
@@ -522,8 +565,7 @@ class tb_ref_model;
     release_owner(txn);
 
     bound = ((txn.lines() + 31) / 32) * (age_write + 1024) + 2 * txn.lines() +
-        rfc_cycles * (longint'(tb_log::refreshes - txn.ref_mark) + txn.ref_running) +
-        regulator_term(txn);
+        refresh_term(txn) + update_term(txn.t_wlast, txn.t_done) + regulator_term(txn);
     bound = queued_bound(txn, bound, (txn.t_wlast > txn.t_addr) ? txn.t_wlast : txn.t_addr);
     if (latency > bound)
       tb_log::error(
@@ -685,10 +727,11 @@ class tb_ref_model;
       bound = ((txn.lines() + 27) / 28) * (age_read + 1024) + 2 * txn.lines() +
           txn.beats_r_burst + txn.beats_normal;
     end
-    bound += rfc_cycles * (longint'(tb_log::refreshes - txn.ref_mark) + txn.ref_running) +
-        regulator_term(txn);
-    if (!urgent_line)
+    bound += refresh_term(txn) + regulator_term(txn);
+    if (!urgent_line) begin
+      bound += update_term(txn.t_addr, txn.t_done);
       bound = queued_bound(txn, bound, txn.t_entry);
+    end
     txn.bound = bound;
     if (urgent_line && older_checked) check_older_reads(txn, bound);
     if (counted > bound) begin
@@ -721,7 +764,6 @@ class tb_ref_model;
     end
     reads_checked++;
     zq_mark.delete(txn.uid);
-    update_mark.delete(txn.uid);
   endfunction
 
   function void note_burst(tb_axi_txn txn);

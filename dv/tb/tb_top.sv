@@ -258,7 +258,7 @@ module tb_top;
             model.note_refresh(r, longint'(tb_log::cycle));
         end
       end
-      if (dfi_ctrlupd_req || dfi_phyupd_ack) model.update_high++;
+      model.note_update(dfi_ctrlupd_req || dfi_phyupd_ack, longint'(tb_log::cycle));
     end
   end
 
