@@ -445,6 +445,7 @@ endtask
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
+`include "tb_tests_bound_mix.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -593,6 +594,10 @@ task automatic run_test(string name);
     "upd_ctrl_hold":          test_upd_ctrl_hold();
     "rand_updates":           test_rand_updates();
     "status_quiesced":        test_status_quiesced();
+    "bound_mix_rand":         test_bound_mix_rand();
+    "bound_mix_backlog":      test_bound_mix_backlog(1'b0);
+    "bound_mix_backlog_2r":   test_bound_mix_backlog(1'b1);
+    "bound_mix_writes":       test_bound_mix_writes();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
