@@ -557,6 +557,9 @@ class tb_ref_model;
   function void on_b(tb_axi_txn txn, longint latency);
     bit [1:0] expected;
     longint bound;
+    longint refresh;
+    longint update;
+    longint regulator;
 
     expected = txn.decerr ? 2'b11 : 2'b00;
     if (txn.bresp != expected)
@@ -564,13 +567,20 @@ class tb_ref_model;
     foreach (txn.versions[v]) txn.versions[v].b_cycle = txn.t_done;
     release_owner(txn);
 
-    bound = ((txn.lines() + 31) / 32) * (age_write + 1024) + 2 * txn.lines() +
-        refresh_term(txn) + update_term(txn.t_wlast, txn.t_done) + regulator_term(txn);
+    refresh   = refresh_term(txn);
+    update    = update_term(txn.t_wlast, txn.t_done);
+    regulator = regulator_term(txn);
+    bound = ((txn.lines() + 31) / 32) * (age_write + 1024) + 2 * txn.lines() + refresh + update +
+        regulator;
     bound = queued_bound(txn, bound, (txn.t_wlast > txn.t_addr) ? txn.t_wlast : txn.t_addr);
-    if (latency > bound)
+    if (latency > bound) begin
       tb_log::error(
           $sformatf(
           "write took %0d cycles from last W to B, bound %0d: %s", latency, bound, txn.text()));
+      $display("       AW %0d, last W %0d, B %0d, %0d lines, REF %0d, update %0d, regulator %0d, previous B %0d",
+               txn.t_addr, txn.t_wlast, txn.t_done, txn.lines(), refresh, update, regulator,
+               txn.t_prev);
+    end
     if (latency > max_write_latency) max_write_latency = latency;
     if (!txn.decerr && bound - latency < min_write_margin) begin
       min_write_margin     = bound - latency;
@@ -692,6 +702,9 @@ class tb_ref_model;
     longint bound;
     longint counted;
     longint recovery;
+    longint refresh;
+    longint update;
+    longint regulator;
     int     beats_r;
     bit     urgent_line;
 
@@ -727,11 +740,11 @@ class tb_ref_model;
       bound = ((txn.lines() + 27) / 28) * (age_read + 1024) + 2 * txn.lines() +
           txn.beats_r_burst + txn.beats_normal;
     end
-    bound += refresh_term(txn) + regulator_term(txn);
-    if (!urgent_line) begin
-      bound += update_term(txn.t_addr, txn.t_done);
-      bound = queued_bound(txn, bound, txn.t_entry);
-    end
+    refresh   = refresh_term(txn);
+    regulator = regulator_term(txn);
+    update    = urgent_line ? 0 : update_term(txn.t_addr, txn.t_done);
+    bound += refresh + regulator + update;
+    if (!urgent_line) bound = queued_bound(txn, bound, txn.t_entry);
     txn.bound = bound;
     if (urgent_line && older_checked) check_older_reads(txn, bound);
     if (counted > bound) begin
@@ -746,6 +759,10 @@ class tb_ref_model;
       $display("       first R beat at entry + %0d, %0d R beats of other reads of the port meanwhile",
                txn.rcycle.size() != 0 ? txn.rcycle[0] - txn.t_entry : -1,
                port_beats_between(txn));
+      $display("       AR %0d, entry %0d, last R %0d, %0d lines, B_R %0d, B_N %0d, REF %0d, update %0d, regulator %0d, previous of the ID %0d, stalls %0d",
+               txn.t_addr, txn.t_entry, txn.t_done, txn.lines(), txn.beats_r_burst,
+               txn.beats_normal, refresh, update, regulator, txn.t_prev,
+               txn.stall_done - txn.stall_mark);
     end
     if (latency > max_read_latency) max_read_latency = latency;
     if (txn.urgent && txn.lines() == 1) begin
