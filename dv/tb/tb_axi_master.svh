@@ -308,6 +308,7 @@ class tb_axi_master;
 
   function void finish_read(int index, longint now);
     tb_axi_txn txn;
+    tb_axi_txn admitted;
     bit        found;
     int        waiting[$];
     txn        = read_queue[index];
@@ -337,7 +338,12 @@ class tb_axi_master;
     end
     model.on_read_done(txn, now - txn.t_addr - (r_stalls - txn.stall_mark));
 
-    while (admit_queue.size() != 0 && admits(admit_queue[0])) enter(admit_queue.pop_front(), now);
+    // Stalls while a read waits for admission fall before its bound starts
+    while (admit_queue.size() != 0 && admits(admit_queue[0])) begin
+      admitted            = admit_queue.pop_front();
+      admitted.stall_mark = r_stalls;
+      enter(admitted, now);
+    end
   endfunction
 
   function void sample ();
