@@ -235,16 +235,15 @@ applies the limits of section 2.2 of the specification to the reads it sees
 outstanding, and it sees a read outstanding until its last R beat, while the
 design frees the entries when that beat enters its two-beat R output
 register. A waiting read is therefore taken to enter up to two cycles late
-when RREADY is high. Cycles in which the master held RREADY low are subtracted from
+when RREADY is high. Cycles from its entry in which the master held RREADY low are subtracted from
 a read, whether or not a beat was waiting, and cycles in which it held BREADY
 low with a response waiting are subtracted from a write. Each REF seen on the
-DFI after the address handshake (the last W beat of a write) adds ``tRFC``,
-and so does a REF to a rank of the request that is less than ``tRFC`` old at
-that cycle. REFs after the handshake are counted on every rank, which is
-looser than the specification for two ranks. The bounds are those of the
-specification, section 6.4, and are listed in the table below. The model
-does not apply the later end that the specification allows a write behind
-an older write of its port, so its write check is the stricter one.
+DFI to a rank of the request after the address handshake (the last W beat
+of a write) adds ``tRFC``, and so does a REF to such a rank that is less
+than ``tRFC`` old at that cycle. Each update whose handshake is high at some
+time between the address handshake (the last W beat) and the completion
+adds its whole high time and ``ALERT.window`` + 34 cycles. The bounds are
+those of the specification, section 6.4, and are listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +278,8 @@ counted. The count is printed on the error line of a read over its bound.
 
 A read that is not an urgent one-line read may also take until the
 completion of the previous read of its port and ID plus ``2n`` cycles, and a
-write until the previous B of its port plus ``2n``.
+write until the previous B of its port plus ``2n``. The stalls subtracted
+in this case are only those after that completion.
 
 In ``urgent_rob_hold`` the model also holds the older reads of the port and
 ID of each urgent one-line read to the bound of that urgent read, counted
@@ -288,9 +288,9 @@ outstanding at the entry. Cycles with RREADY low from the AR of the urgent
 read on are subtracted.
 
 An urgent read may take 64 cycles more for each ZQCS of its rank in its
-interval, and ``ALERT.window`` + 34 cycles more than the number of cycles in
-its interval in which ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high.
-The testbench counts both on the DFI and hands them to the model.
+interval, and the update term above. The testbench counts the ZQCS and the
+spans in which ``dfi_ctrlupd_req_o`` or ``dfi_phyupd_ack_o`` is high on the
+DFI and hands them to the model.
 
 A normal request of a port with an enabled regulator adds
 ``ceil(256 (n + L + 1) / rate)``. The model keeps the requests of each port
@@ -508,6 +508,30 @@ The tests are listed below.
        was not profiled
      - Every normal read within its bound of section 3.4. At least 500
        reads, one stream read per 100 cycles and 20 long bursts
+   * - ``bound_mix_rand``
+     - One rank, no urgent class, the page policy of the seed (seed mod 3).
+       Seeds 1 and 2 draw ``AGE.write`` 16 to
+       300, ``AGE.read`` 16 to 200 and ``SCHED.drain_min`` 1 to 8
+       (``+RESET_AGES`` keeps the reset values). Random bursts of section 4
+       on four ports, 45% writes, up to 16 open per port, 15% whole-line
+       INCR bursts of 5 to 64 lines, random gaps and R and B backpressure.
+       40,000 cycles (``+CYCLES``)
+     - Every read and write within its bound of section 3.4. At least 1000
+       reads, 1000 writes and 50 long reads
+   * - ``bound_mix_backlog``
+     - The ages of ``bound_mix_rand``, seed 3 with the reset values. Port 0
+       keeps 12 reads of 16 to 64 lines open (``+BACKLOG``) over eight IDs,
+       with random RREADY, while ports 1 to 3 each keep 16 reads of one or
+       two lines open with no gaps. One rank, and two ranks in
+       ``bound_mix_backlog_2r``
+     - Every read within its bound of section 3.4. The least margin of
+       port 0 is printed. At least 100 reads of port 0
+   * - ``bound_mix_writes``
+     - The ages of ``bound_mix_rand``. Seven bursts in ten are writes from
+       any port, the reads come from port 1 only, 15% long bursts, random
+       gaps and R and B backpressure
+     - Every read and write within its bound of section 3.4. At least 500
+       reads, 1500 writes and 50 long writes
 
 5.1 Urgent-bound load
 ---------------------
