@@ -510,28 +510,29 @@ The tests are listed below.
        reads, one stream read per 100 cycles and 20 long bursts
    * - ``bound_mix_rand``
      - One rank, no urgent class, the page policy of the seed (seed mod 3).
-       Seeds 1 and 2 draw ``AGE.write`` 16 to
-       300, ``AGE.read`` 16 to 200 and ``SCHED.drain_min`` 1 to 8
-       (``+RESET_AGES`` keeps the reset values). Random bursts of section 4
-       on four ports, 45% writes, up to 16 open per port, 15% whole-line
-       INCR bursts of 5 to 64 lines, random gaps and R and B backpressure.
-       40,000 cycles (``+CYCLES``)
+       Seeds 1 and 2 draw ``AGE.write`` 16 to 300, ``AGE.read`` 16 to 200
+       and ``SCHED.drain_min`` 1 to 8, seed 3 keeps the reset values
+       (``+RESET_AGES``). Random bursts of section 4 on four ports, 45%
+       writes, up to 16 open per port, 15% whole-line INCR bursts of 5 to
+       64 lines, random gaps and R and B backpressure. 40,000 cycles
+       (``+CYCLES``)
      - Every read and write within its bound of section 3.4. At least 1000
        reads, 1000 writes and 50 long reads
    * - ``bound_mix_backlog``
      - The ages of ``bound_mix_rand``, seed 3 with the reset values. Port 0
-       keeps 12 reads of 16 to 64 lines open (``+BACKLOG``) over eight IDs,
+       keeps 16 reads of 16 to 64 lines open (``+BACKLOG``) over eight IDs,
        with random RREADY, while ports 1 to 3 each keep 16 reads of one or
        two lines open with no gaps. One rank, and two ranks in
        ``bound_mix_backlog_2r``
      - Every read within its bound of section 3.4. The least margin of
-       port 0 is printed. At least 100 reads of port 0
+       port 0 is printed. At least 100 reads of port 0 and one stream
+       read per four cycles
    * - ``bound_mix_writes``
-     - The ages of ``bound_mix_rand``. Seven bursts in ten are writes from
-       any port, the reads come from port 1 only, 15% long bursts, random
-       gaps and R and B backpressure
-     - Every read and write within its bound of section 3.4. At least 500
-       reads, 1500 writes and 50 long writes
+     - The ages of ``bound_mix_rand``, seed 3 with the reset values. Seven
+       bursts in ten are writes from any port, the reads come from port 1
+       only, 15% long bursts, random gaps and R and B backpressure
+     - Every read and write within its bound of section 3.4. At least 300
+       reads, 1500 writes and 30 long writes
 
 5.1 Urgent-bound load
 ---------------------

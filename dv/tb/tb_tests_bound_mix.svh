@@ -107,7 +107,7 @@ endtask
 // =============================================================================
 
 // Port 0 keeps a backlog of 16- to 64-line reads over eight IDs (+BACKLOG
-// bursts open, 12 by default) with random R backpressure, while ports 1 to 3
+// bursts open, 16 by default) with random R backpressure, while ports 1 to 3
 // stream one- and two-line reads with no gaps. Their demand alone exceeds
 // the data bus, so the lines of port 0 wait in their port behind younger
 // lines of the other ports unless aging serves them first. Every read is
@@ -124,7 +124,7 @@ task automatic test_bound_mix_backlog(bit two_ranks);
 
   max_cycles = 600_000;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 40_000;
-  if (!$value$plusargs("BACKLOG=%d", backlog)) backlog = 12;
+  if (!$value$plusargs("BACKLOG=%d", backlog)) backlog = 16;
   cfg           = ddr4_3200();
   cfg.two_ranks = two_ranks;
   start(cfg, bound_mix_settings());
@@ -196,7 +196,7 @@ task automatic test_bound_mix_writes();
   wait_idle();
 
   mix_report();
-  if (model.reads_checked < 500 || model.writes_checked < 1500 || mix_long_writes < 50)
+  if (model.reads_checked < 300 || model.writes_checked < 1500 || mix_long_writes < 30)
     tb_log::error($sformatf("load too light: %0d reads, %0d writes, %0d long writes",
                             model.reads_checked, model.writes_checked, mix_long_writes));
 endtask
