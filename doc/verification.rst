@@ -796,6 +796,27 @@ run of the affected tests at ``-O2``, which gave the same verdicts.
      - 18 scrub visits where 16 were due. It also passed before the scrub
        grant was changed, with 18, so this seed does not show the fault at
        the product sizes
+   * - ``bound_mix_rand`` seeds 1 and 2
+     - Fail (known issue)
+     - Normal reads over their bound, by up to 803 and 731 cycles, with the
+       R channel of their port busy for less than a quarter of the time.
+       Writes least margin 1094 and 969
+   * - ``bound_mix_rand`` seed 3, reset ``AGE`` values
+     - Pass
+     - Normal reads least margin 766, writes 2380
+   * - ``bound_mix_backlog`` seeds 1 and 2, ``bound_mix_backlog_2r`` seeds
+       1 and 2
+     - Fail (known issue)
+     - Reads of port 0 over their bound by up to 399, 135, 766 and 163
+       cycles. With 12 reads of port 0 open instead of 16, the one-rank
+       seeds 1 to 4 passed (least margin 92 cycles)
+   * - ``bound_mix_backlog`` seed 3, reset ``AGE`` values
+     - Pass
+     - Port 0 least margin 1250
+   * - ``bound_mix_writes`` seeds 1 to 3
+     - Pass
+     - Normal reads least margin 331, 436 and 1609, writes 1098, 924 and
+       2713
 
 The list was run with ``dv/run_tests.sh``, the script behind the test list
 of ``make test``, at the default ``-O2``. The unit testbenches that ``make
