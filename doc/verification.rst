@@ -798,9 +798,10 @@ run of the affected tests at ``-O2``, which gave the same verdicts.
        the product sizes
    * - ``bound_mix_rand`` seeds 1 and 2
      - Fail (known issue)
-     - Normal reads over their bound, by up to 803 and 731 cycles, with the
-       R channel of their port busy for less than a quarter of the time.
-       Writes least margin 1094 and 969
+     - Normal reads over their bound, by up to 803 and 731 cycles. The R
+       channel of the port of each of these two reads carried beats in
+       less than a quarter of its counted cycles. Writes least margin 1094
+       and 969
    * - ``bound_mix_rand`` seed 3, reset ``AGE`` values
      - Pass
      - Normal reads least margin 766, writes 2380
