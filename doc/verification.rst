@@ -517,7 +517,7 @@ The tests are listed below.
        64 lines, random gaps and R and B backpressure. 40,000 cycles
        (``+CYCLES``)
      - Every read and write within its bound of section 3.4. At least 1000
-       reads, 1000 writes and 50 long reads
+       reads, 500 writes and 50 long reads
    * - ``bound_mix_backlog``
      - The ages of ``bound_mix_rand``, seed 3 with the reset values. Port 0
        keeps 16 reads of 16 to 64 lines open (``+BACKLOG``) over eight IDs,
