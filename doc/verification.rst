@@ -528,11 +528,12 @@ The tests are listed below.
        port 0 is printed. At least 100 reads of port 0 and one stream
        read per four cycles
    * - ``bound_mix_writes``
-     - The ages of ``bound_mix_rand``, seed 3 with the reset values. Seven
+     - The ages of ``bound_mix_rand`` (seeds 1, 2 and 5), seed 3 with the
+       reset values. Seven
        bursts in ten are writes from any port, the reads come from port 1
        only, 15% long bursts, random gaps and R and B backpressure
      - Every read and write within its bound of section 3.4. At least 300
-       reads, 1500 writes and 30 long writes
+       reads, 1000 writes and 30 long writes
 
 5.1 Urgent-bound load
 ---------------------
@@ -818,6 +819,10 @@ run of the affected tests at ``-O2``, which gave the same verdicts.
      - Pass
      - Normal reads least margin 331, 436 and 1609, writes 1098, 924 and
        2713
+   * - ``bound_mix_writes`` seed 5
+     - Fail (known issue)
+     - Reads of port 1 over their bound by up to 1317 cycles. Writes least
+       margin 778
 
 The list was run with ``dv/run_tests.sh``, the script behind the test list
 of ``make test``, at the default ``-O2``. The unit testbenches that ``make

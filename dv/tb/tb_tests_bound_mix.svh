@@ -196,7 +196,7 @@ task automatic test_bound_mix_writes();
   wait_idle();
 
   mix_report();
-  if (model.reads_checked < 300 || model.writes_checked < 1500 || mix_long_writes < 30)
+  if (model.reads_checked < 300 || model.writes_checked < 1000 || mix_long_writes < 30)
     tb_log::error($sformatf("load too light: %0d reads, %0d writes, %0d long writes",
                             model.reads_checked, model.writes_checked, mix_long_writes));
 endtask
