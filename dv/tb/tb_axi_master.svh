@@ -308,6 +308,7 @@ class tb_axi_master;
 
   function void finish_read(int index, longint now);
     tb_axi_txn txn;
+    tb_axi_txn admitted;
     bit        found;
     int        waiting[$];
     txn        = read_queue[index];
@@ -321,8 +322,9 @@ class tb_axi_master;
     found = 1'b0;
     foreach (read_queue[i]) begin
       if (!found && read_queue[i].id == txn.id) begin
-        read_queue[i].t_prev = now;
-        found                = 1'b1;
+        read_queue[i].t_prev     = now;
+        read_queue[i].stall_prev = r_stalls;
+        found                    = 1'b1;
       end
     end
     reads_open--;
@@ -336,7 +338,12 @@ class tb_axi_master;
     end
     model.on_read_done(txn, now - txn.t_addr - (r_stalls - txn.stall_mark));
 
-    while (admit_queue.size() != 0 && admits(admit_queue[0])) enter(admit_queue.pop_front(), now);
+    // Stalls while a read waits for admission fall before its bound starts
+    while (admit_queue.size() != 0 && admits(admit_queue[0])) begin
+      admitted            = admit_queue.pop_front();
+      admitted.stall_mark = r_stalls;
+      enter(admitted, now);
+    end
   endfunction
 
   function void sample ();
@@ -376,6 +383,7 @@ class tb_axi_master;
       txn.t_addr     = now;
       txn.stall_mark = r_stalls;
       txn.ref_mark   = tb_log::refreshes;
+      txn.ref_marks  = model.ref_count;
       read_queue.push_back(txn);
       model.on_ar(txn);
       txn.ref_running = model.refresh_running(txn, now);
@@ -415,6 +423,7 @@ class tb_axi_master;
         txn.t_wlast    = now;
         txn.stall_mark = b_stalls;
         txn.ref_mark   = tb_log::refreshes;
+        txn.ref_marks  = model.ref_count;
         txn.ref_running = model.refresh_running(txn, now);
         void'(w_queue.pop_front());
         w_beat = 0;
@@ -478,7 +487,10 @@ class tb_axi_master;
         txn.t_done = now;
         txn.done   = 1'b1;
         void'(write_queue.pop_front());
-        if (write_queue.size() != 0) write_queue[0].t_prev = now;
+        if (write_queue.size() != 0) begin
+          write_queue[0].t_prev     = now;
+          write_queue[0].stall_prev = b_stalls;
+        end
         writes_open--;
         model.on_b(txn,
                    now - (txn.t_wlast > txn.t_addr ? txn.t_wlast : txn.t_addr) -
