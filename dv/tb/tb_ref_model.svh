@@ -92,6 +92,9 @@ class tb_ref_model;
   tb_axi_txn      line_reads         [bit [29:0]][$];
   int             promoted_lines;
 
+  // Lend times by read and depth, valid for one urgent_lines_ahead scan
+  longint         lend_found         [longint];
+
   function new(tb_addr_map map);
     this.map = map;
   endfunction
@@ -310,15 +313,24 @@ class tb_ref_model;
     tb_axi_txn younger;
     longint    earliest;
     longint    from;
+    longint    key;
     bit [29:0] line;
     earliest = read.t_lent;
     if (depth > 4) return earliest;
+    key = {read.uid, 32'(depth)};
+    if (lend_found.exists(key)) return lend_found[key];
     foreach (read.segments[s]) begin
       line = read.segments[s].line;
       if (!line_reads.exists(line)) continue;
       foreach (line_reads[line][i]) begin
         younger = line_reads[line][i];
         if (younger == read || younger.dropped || younger.t_entry < read.t_entry) continue;
+
+        // A lend never starts before the lender's entry, so a read that
+        // entered after this one ended or after the earliest time found so
+        // far changes nothing and its own lends need not be searched
+        if (read.t_done >= 0 && younger.t_entry >= read.t_done) continue;
+        if (earliest >= 0 && younger.t_entry >= earliest) continue;
         from = lend_time(younger, depth + 1);
         if (from < 0) continue;
         if (from < younger.t_entry) from = younger.t_entry;
@@ -326,6 +338,7 @@ class tb_ref_model;
         if (earliest < 0 || from < earliest) earliest = from;
       end
     end
+    lend_found[key] = earliest;
     return earliest;
   endfunction
 
@@ -340,6 +353,7 @@ class tb_ref_model;
     int        lines;
     lines          = 0;
     promoted_lines = 0;
+    lend_found.delete();
     foreach (port_txns[p]) begin
       foreach (port_txns[p][i]) begin
         other = port_txns[p][i];
