@@ -499,13 +499,11 @@ The tests are listed below.
        threshold. The least write and read margins are printed with their
        latency and bound
    * - ``read_bound_urgent``
-     - The settings of ``write_bound_urgent``, seeds 1 and 2. Port 2 keeps 16 one-line
+     - The settings of ``write_bound_urgent``, with the reset values on seed 3
+       (``+RESET_AGES``). Port 2 keeps 16 one-line
        reads open (``+STREAM_OPEN``) with no gaps and RREADY always high, while ports 0, 1 and
        3 run the random load with 20% writes and 10% of the bursts above the
-       threshold. Seed 3 with ``+RESET_AGES`` is not in the list, because
-       it took 3,057 s against 10 s for the short ages. The time is thought
-       to go to the reference model's scan of the outstanding reads, which
-       was not profiled
+       threshold
      - Every normal read within its bound of section 3.4. At least 500
        reads, one stream read per 100 cycles and 20 long bursts
 
@@ -686,9 +684,9 @@ and ``urgent_preempt_load`` that the known-issues list names, and the rows
 of section 12.3 are from that run. On the current RTL, in the coverage build
 of ``make ci``, a list of 232 runs gave 221 passes and the 10 failures that
 the known-issues list names. The 232nd run, ``read_bound_urgent`` seed 3, was
-stopped by hand after 256 s and then left the list (section 5). The rows of
-the queue-entry, scrub-count and update tests are from that run and from a
-run of the affected tests at ``-O2``, which gave the same verdicts.
+stopped by hand after 256 s. The rows of the queue-entry, scrub-count and
+update tests are from that run and from a run of the affected tests at
+``-O2``, which gave the same verdicts.
 
 .. list-table::
    :header-rows: 1
@@ -762,6 +760,11 @@ run of the affected tests at ``-O2``, which gave the same verdicts.
      - Fail (known issue)
      - 6,938 and 6,534 urgent stream reads. Normal reads over their bound,
        least margin -516 and -339 cycles. Writes least margin 818 and 725
+   * - ``read_bound_urgent`` seed 3, reset ``AGE`` values
+     - Pass
+     - 6,859 urgent stream reads, urgent reads at most 559 cycles with least
+       margin 104. Normal reads least margin 811, writes least margin 1402.
+       31 s of CPU at ``-O2``
    * - ``scrub_rate_load`` seeds 1 and 2
      - Pass
      - 19 scrub visits where 17 were due. Before the scrub requests were
