@@ -131,10 +131,12 @@ and drives its own outputs for cycle ``c + 1``. Its checks are listed below.
    * - Initialization
      - No command before ``dfi_init_complete``
    * - Updates
-     - No command or data enable from the rise of ``dfi_ctrlupd_req`` to its
-       fall, nor from the rise of ``dfi_phyupd_ack`` to its fall, nor while
-       the model's own ``dfi_ctrlupd_ack`` is high. No data transfer
-       outstanding when either acknowledge rises
+     - No command or data enable and no change of CKE of either rank from
+       the rise of ``dfi_ctrlupd_req`` to its fall, nor from the rise of
+       ``dfi_phyupd_ack`` to its fall, nor while the model's own
+       ``dfi_ctrlupd_ack`` is high. CKE in the first cycle is compared with
+       the last phase before it. No data transfer outstanding when either
+       acknowledge rises
    * - Controller update request
      - ``dfi_ctrlupd_req`` does not fall while ``dfi_ctrlupd_ack`` is high.
        The check is off while a test forces the acknowledge
@@ -388,9 +390,12 @@ a command during RESET_n and mode registers out of order, and checks that
 each one raises the error count. The update cases are a controller request
 dropped under the acknowledge, a PRE in the first cycle of a controller
 request, a PRE while ``dfi_phyupd_ack`` is still high after the PHY dropped
-its request, and an acknowledge dropped under the PHY request. The same
-controller request dropped with the acknowledge marked as forced, and a
-complete handshake of each update, raise no error. In 2x mode it also ignores an SRE with a
+its request, an acknowledge dropped under the PHY request, a power-down
+entry of rank 1 in the first cycle of a controller request and its exit
+while ``dfi_phyupd_ack`` is high. The same controller request dropped with
+the acknowledge marked as forced, a complete handshake of each update, and
+a power-down entry outside an update or in the cycle in which the controller
+request falls, raise no error. In 2x mode it also ignores an SRE with a
 parity error after an odd REF count and checks that the next SRE still owes
 the extras. Nine REF in the first interval, a tenth
 on the first clock of the second, a count eight below the intervals
@@ -465,7 +470,7 @@ The results of the last runs are listed below.
      - Measured
    * - ``dv/models/run.sh``, default and ``+SR_FORGETS_CREDIT``
      - Pass
-     - 44 checks in each run, every provoked error detected
+     - 48 checks in each run, every provoked error detected
    * - ``dv/unit/bank_timing/run.sh``, 9 random runs
      - Pass
      - No early readiness and no open-row mismatch in any run. Every class,

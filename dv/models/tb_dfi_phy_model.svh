@@ -56,6 +56,8 @@ class tb_dfi_phy_model;
   int            phyupd_timer;
   int            phyupd_count;
   bit            phyupd_single;
+  logic [1:0]    cke_last;
+  bit            cke_known;
 
   function new(tb_dram_cfg_t cfg);
     this.cfg = cfg;
@@ -106,6 +108,7 @@ class tb_dfi_phy_model;
     phyupd_state          = 0;
     phyupd_timer          = 0;
     phyupd_single         = 0;
+    cke_known             = 0;
     out.init_complete     = 1'b0;
     out.ctrlupd_ack       = 1'b0;
     out.phyupd_req        = 1'b0;
@@ -139,6 +142,24 @@ class tb_dfi_phy_model;
   // From the rise of dfi_ctrlupd_req or dfi_phyupd_ack to its fall
   function bit update_open(tb_dfi_in_t in);
     return in.ctrlupd_req || in.phyupd_ack || out.ctrlupd_ack;
+  endfunction
+
+  // CKE of both ranks against the phase before, so a change in the first
+  // cycle of an update counts
+  local function void check_update_cke(tb_dfi_in_t in, longint c);
+    logic [1:0] previous = cke_last;
+    bit         watched  = update_open(in);
+    for (int p = 0; p < 4; p++) begin
+      if (watched && cke_known && in.cke[p] != previous) begin
+        fail(4 * c + p,
+             $sformatf("CKE %02b to %02b during a DFI update (ctrlupd_req %b, phyupd_ack %b)",
+                       previous, in.cke[p], in.ctrlupd_req, in.phyupd_ack));
+        watched = 0;
+      end
+      previous = in.cke[p];
+    end
+    cke_last  = previous;
+    cke_known = 1;
   endfunction
 
   local function void take_write_data(tb_dfi_in_t in, longint c);
@@ -452,6 +473,7 @@ class tb_dfi_phy_model;
     end else begin
       if (update_open(in) && (in.wrdata_en != 0 || in.rddata_en != 0))
         fail(4 * c, "data enable during a DFI update");
+      check_update_cke(in, c);
       take_write_data(in, c);
       take_read_enable(in, c);
       for (int p = 0; p < 4; p++) take_command(in, c, p);

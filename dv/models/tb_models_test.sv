@@ -639,6 +639,54 @@ module tb_models_test;
     u_phy.set_update_hold(4, 16, 4, 16);
     tick(20);
 
+    // Power-down of rank 1 entered and left outside any update
+    base = u_phy.error_count();
+    cke_level = 2'b01;
+    tick(6);
+    cke_level = 2'b11;
+    tick(10);
+    expect_errors("PDE and PDX outside an update", base, 0);
+
+    // PDE in the first cycle of a controller update
+    base = u_phy.error_count();
+    dfi_ctrlupd_req = 1'b1;
+    cke_level = 2'b01;
+    while (!dfi_ctrlupd_ack) tick();
+    while (dfi_ctrlupd_ack) tick();
+    dfi_ctrlupd_req = 1'b0;
+    tick(6);
+    cke_level = 2'b11;
+    tick(10);
+    expect_errors("PDE in the first cycle of dfi_ctrlupd_req", base, 1);
+
+    // PDE in the cycle the request falls
+    base = u_phy.error_count();
+    dfi_ctrlupd_req = 1'b1;
+    while (!dfi_ctrlupd_ack) tick();
+    while (dfi_ctrlupd_ack) tick();
+    dfi_ctrlupd_req = 1'b0;
+    cke_level = 2'b01;
+    tick(6);
+    cke_level = 2'b11;
+    tick(10);
+    expect_errors("PDE in the cycle dfi_ctrlupd_req falls", base, 0);
+
+    // PDX while dfi_phyupd_ack is high
+    base = u_phy.error_count();
+    cke_level = 2'b01;
+    tick(6);
+    u_phy.set_update_hold(20, 20, 4, 16);
+    phyupd_answer = 1;
+    u_phy.request_phyupd();
+    while (!dfi_phyupd_ack) tick();
+    tick(4);
+    cke_level = 2'b11;
+    while (dfi_phyupd_ack) tick();
+    tick(10);
+    phyupd_answer = 0;
+    u_phy.set_update_hold(4, 16, 4, 16);
+    expect_errors("PDX with dfi_phyupd_ack high", base, 1);
+
     // refresh deadline
     base = u_phy.error_count();
     cfg.check_refresh = 1;
