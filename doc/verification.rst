@@ -849,11 +849,15 @@ section 5.
        initialization, never more than 8 ahead, exactly 8 ahead at some point
    * - ``zq``
      - Two ranks, ``ZQ.interval`` 1200 cycles, eight intervals idle, then ten
-       intervals of random bursts
+       intervals of random bursts. Then ``QOS.qos_en`` is set (threshold 11)
+       for ten intervals of random bursts on ports 0 to 2, while port 3
+       keeps four one-line reads with AxQOS 15 open to both ranks
      - Idle ZQCS gaps between the interval and the interval plus tRFC plus
        64 cycles, at least six per rank. Under traffic at least two per rank,
        gaps between the interval and the interval plus nine refresh
-       intervals plus tRFC plus 64 cycles
+       intervals plus tRFC plus 64 cycles. Under urgent load at least six
+       per rank, gaps at most ``ZQ.interval + tRFC + 64`` (specification
+       section 6.4), also from the last ZQCS to the end of the load
    * - ``powerdown``
      - Two ranks, ``PWR.pd_idle`` 32, six rounds of random bursts and idle
        gaps

@@ -357,14 +357,37 @@ task automatic zq_gaps(int r, int from, output longint shortest, output longint 
   end
 endtask
 
+// Gaps between the ZQCS of a rank inside a window, and from the last of
+// them to the end of the window
+function automatic void zq_window_gaps(int r, longint from, longint until, output int count,
+                                       output longint longest);
+  longint previous;
+  count    = 0;
+  longest  = 0;
+  previous = -1;
+  foreach (watch_times[r][CmdZqcs][k]) begin
+    if (watch_times[r][CmdZqcs][k] < from || watch_times[r][CmdZqcs][k] > until) continue;
+    if (previous >= 0 && watch_times[r][CmdZqcs][k] - previous > longest)
+      longest = watch_times[r][CmdZqcs][k] - previous;
+    previous = watch_times[r][CmdZqcs][k];
+    count++;
+  end
+  if (previous >= 0 && until - previous > longest) longest = until - previous;
+endfunction
+
 task automatic test_zq();
   tb_dram_cfg_t        cfg;
   bit           [29:0] pages         [$];
+  tb_axi_txn           txn;
   int                  interval;
   int                  idle_count    [2];
   int                  busy_limit;
+  int                  urgent_limit;
+  int                  urgent_count;
   longint              shortest;
   longint              longest;
+  longint              urgent_start;
+  longint              urgent_end;
 
   cfg = maint_cfg(1, 1560, 1'b1);
   start(cfg, ctrl_defaults());
@@ -427,6 +450,41 @@ task automatic test_zq();
       if (!after_ref && gap < 2 * interval)
         tb_log::error($sformatf("rank %0d: busy ZQCS at %0d not right after a REF", r, zq_time));
     end
+  end
+
+  // Urgent load: AxQOS above the threshold on a quarter of the random bursts,
+  // and port 3 keeps four one-line reads above it open to both ranks
+  reg_write(RegQos, {23'h0, 1'b1, 4'd11, 4'h0});
+  model.qos_en     = 1'b1;
+  model.qos_thresh = 11;
+  master[3].set_pace(0, 100);
+  urgent_start = longint'(tb_log::cycle);
+  for (int cycle = 0; cycle < 10 * interval; cycle++) begin
+    for (int p = 0; p < 3; p++) begin
+      if (master[p].outstanding() >= 8) continue;
+      txn = traffic.make(p);
+      if (txn != null) master[p].submit(txn);
+    end
+    if (master[3].outstanding() < 4)
+      master[3].submit(qos_read(pages[rng.below(pages.size())] + 30'(rng.below(64)), 1,
+                                8'(rng.below(4)), 4'hF));
+    @(posedge clk);
+  end
+  urgent_end = longint'(tb_log::cycle);
+  wait_idle();
+
+  // A due ZQCS takes its slot within tRFC + 64 cycles while urgent requests
+  // are queued
+  urgent_limit = interval + model.rfc_cycles + 64;
+  for (int r = 0; r < 2; r++) begin
+    zq_window_gaps(r, urgent_start, urgent_end, urgent_count, longest);
+    $display("MEASURE rank %0d urgent: %0d ZQCS, longest gap %0d cycles (limit %0d)", r,
+             urgent_count, longest, urgent_limit);
+    if (urgent_count < 6)
+      tb_log::error($sformatf("rank %0d: only %0d ZQCS under urgent load", r, urgent_count));
+    if (longest > urgent_limit)
+      tb_log::error($sformatf("rank %0d: ZQCS %0d cycles apart under urgent load, limit %0d", r,
+                              longest, urgent_limit));
   end
   check_refresh_totals();
 endtask
