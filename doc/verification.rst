@@ -398,8 +398,11 @@ The tests are listed below.
    * - ``rand_1port``, ``rand_4port``
      - Random bursts of section 4 on one or four ports, random pacing. The
        seed selects page policy, bank hash and DBI. Plusargs add two ranks
-       (``+TWO_RANKS``), PHY update requests (``+PHYUPD``) and a stress mix
-       of partial writes on two pages (``+STRESS``)
+       (``+TWO_RANKS``), PHY update requests (``+PHYUPD``), a stress mix
+       of partial writes on two pages (``+STRESS``) and a ``MAP.row_sel``
+       value (``+ROW_SEL``, seeds 11 to 14 with 3, 3, 0 and 2). The reserved
+       value 3 is written as such and the device takes 17 row bits. With
+       ``+ROW_SEL`` one page of the pool has the top row bit set
      - Common checks
    * - ``bursts``
      - WRAP of every length and size, FIXED and narrow INCR, aligned and

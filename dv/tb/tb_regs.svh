@@ -78,6 +78,7 @@ typedef struct {
   int age_write;
   int age_scrub;
   int bank_hash;
+  int reserved_row_sel;
   int refresh_en;
   int pull_in;
   int reset_low;
@@ -110,6 +111,7 @@ function automatic tb_ctrl_t ctrl_defaults();
   ctrl.age_write      = 2048;
   ctrl.age_scrub      = 4096;
   ctrl.bank_hash      = 0;
+  ctrl.reserved_row_sel = 0;
   ctrl.refresh_en     = 1;
   ctrl.pull_in        = 1;
   ctrl.reset_low      = 2;
@@ -159,7 +161,14 @@ function automatic void reg_image(tb_dram_cfg_t cfg, tb_ctrl_t ctrl, ref tb_reg_
                  {24'h0, 2'(cfg.pre_phase), 2'(cfg.act_phase), 2'(cfg.wr_phase), 2'(cfg.rd_phase)},
                  1});
   regs.push_back('{RegMap,
-                 {27'h0, 1'(ctrl.bank_hash), 1'b0, 2'(cfg.row_bits - 15), 1'(cfg.two_ranks)}, 1});
+                 {
+                   27'h0,
+                   1'(ctrl.bank_hash),
+                   1'b0,
+                   (ctrl.reserved_row_sel != 0) ? 2'd3 : 2'(cfg.row_bits - 15),
+                   1'(cfg.two_ranks)
+                 },
+                 1});
   regs.push_back('{RegPage,
                  {16'(ctrl.page_timer), 12'h0, 2'(ctrl.page_policy1), 2'(ctrl.page_policy0)}, 0});
   regs.push_back('{RegSched,

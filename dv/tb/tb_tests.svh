@@ -111,6 +111,8 @@ function automatic void set_config(tb_dram_cfg_t cfg, tb_ctrl_t settings);
   ctrl              = settings;
   problem           = cfg_problem(cfg);
   if (problem != "") tb_log::error($sformatf("configuration: %s", problem));
+  if (settings.reserved_row_sel != 0 && cfg.row_bits != 17)
+    tb_log::error($sformatf("MAP.row_sel 3 acts as 17 row bits, the device has %0d", cfg.row_bits));
 
   map.two_ranks = (cfg.two_ranks != 0);
   map.row_bits = cfg.row_bits;

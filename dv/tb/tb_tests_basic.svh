@@ -166,6 +166,8 @@ task automatic test_random(bit [NumPorts-1:0] ports, int bursts);
   tb_ctrl_t            settings;
   bit           [29:0] pages    [$];
   int                  count;
+  int                  row_sel;
+  bit                  row_sel_set;
   bit                  stress;
 
   stress                = $test$plusargs("STRESS");
@@ -180,12 +182,24 @@ task automatic test_random(bit [NumPorts-1:0] ports, int bursts);
   end
   if ($value$plusargs("BURSTS=%d", count)) bursts = count;
   if ($test$plusargs("TWO_RANKS")) cfg.two_ranks = 1;
+
+  // MAP.row_sel 0 to 3, where the reserved 3 takes the 17 row bits of 2
+  row_sel_set = $value$plusargs("ROW_SEL=%d", row_sel);
+  if (row_sel_set) begin
+    cfg.row_bits              = 15 + ((row_sel > 2) ? 2 : row_sel);
+    settings.reserved_row_sel = (row_sel == 3);
+  end else begin
+    row_sel = cfg.row_bits - 15;
+  end
   settings.page_policy1 = settings.page_policy0;
-  $display("CONFIG page policy %0d, bank hash %0d, write DBI %0d, read DBI %0d, ranks %0d",
-           settings.page_policy0, settings.bank_hash, cfg.wr_dbi, cfg.rd_dbi, 1 + cfg.two_ranks);
+  $display("CONFIG page policy %0d, bank hash %0d, write DBI %0d, read DBI %0d, ranks %0d, row_sel %0d",
+           settings.page_policy0, settings.bank_hash, cfg.wr_dbi, cfg.rd_dbi, 1 + cfg.two_ranks,
+           row_sel);
   start(cfg, settings);
 
-  // Small pool for line reuse, two pages share banks for row misses
+  // Small pool for line reuse, two pages share banks for row misses. With
+  // ROW_SEL the first page has the top row bit set.
+  if (row_sel_set) pages.push_back(random_page() | 30'(map.capacity_lines() / 2));
   pick_pages(stress ? 1 : 4, pages);
   pages.push_back(next_row_page(pages[0]));
   if (!stress) pages.push_back(next_row_page(pages[1]));
