@@ -393,20 +393,26 @@ task automatic quiesced_idle(int cycles, string when);
            wrong, StatusIdle);
 endtask
 
-// Polls until the idle value is read, returns the cycles waited or -1
-task automatic quiesced_settle(int limit, output int waited);
+// Polls until the idle value is read, returns the cycles from the given
+// cycle to the access that read it, or -1 if no access within the limit did
+task automatic quiesced_settle(longint from, int limit, output int waited);
   bit [31:0] status;
-  longint    from;
-  from = longint'(tb_log::cycle);
+  longint    access;
   do begin
-    reg_read(RegStatus, status);
-    if (status == StatusIdle) begin
-      waited = int'(longint'(tb_log::cycle) - from);
+    reg_read_at(RegStatus, status, access);
+    if (status == StatusIdle && access - from <= limit) begin
+      waited = int'(access - from);
       return;
     end
-  end while (longint'(tb_log::cycle) - from < limit);
+  end while (access - from < limit);
   waited = -1;
 endtask
+
+function automatic longint last_done(tb_axi_txn txns[$]);
+  longint last = -1;
+  foreach (txns[i]) if (txns[i].t_done > last) last = txns[i].t_done;
+  return last;
+endfunction
 
 // Reads accepted at least six cycles before the poll began, less the read
 // CAS seen once the poll has ended. A positive count means one read sat in
@@ -463,6 +469,7 @@ task automatic test_status_quiesced();
   bit        [29:0] lines    [$];
   bit        [29:0] written  [$];
   tb_axi_txn        reads    [$];
+  tb_axi_txn        writes   [$];
   tb_axi_txn        txn;
   longint           cas_base;
   int               next;
@@ -479,7 +486,7 @@ task automatic test_status_quiesced();
   for (int k = 1; k < 8; k++) pages.push_back(next_row_page(pages[k-1]));
   fill_pages(pages);
   wait_quiet(100);
-  quiesced_settle(2000, waited);
+  quiesced_settle(longint'(tb_log::cycle), 2000, waited);
   if (waited < 0) tb_log::error("STATUS.quiesced not set within 2000 cycles after the fill");
 
   // Reads of distinct lines, eight open per port
@@ -508,7 +515,7 @@ task automatic test_status_quiesced();
     while (next < 256 || masters_busy()) quiesced_poll_reads(reads, cas_base);
   join
   must_reads = quiesced_must_clear;
-  quiesced_settle(64, waited);
+  quiesced_settle(last_done(reads), 64, waited);
   $display("MEASURE reads: %0d polls clear, %0d set, %0d with a read queued, idle value %0d cycles after the last R",
            quiesced_polls_clear, quiesced_polls_set, must_reads, waited);
   if (must_reads < 20)
@@ -529,6 +536,7 @@ task automatic test_status_quiesced();
           if (next < 128 && master[port].outstanding() < 8) begin
             txn = line_txn(1'b1, lines[next], rng.bits512(), '1, 8'(port));
             written.push_back(lines[next]);
+            writes.push_back(txn);
             master[port].submit(txn);
             next++;
           end
@@ -539,7 +547,7 @@ task automatic test_status_quiesced();
     end
     while (next < 128 || masters_busy()) quiesced_poll_writes(written);
   join
-  quiesced_settle(4000, waited);
+  quiesced_settle(last_done(writes), 4000, waited);
   $display("MEASURE writes: %0d polls clear, %0d set, %0d with a line waiting, idle value %0d cycles after the last B",
            quiesced_polls_clear, quiesced_polls_set, quiesced_must_clear, waited);
   if (quiesced_must_clear < 5)
