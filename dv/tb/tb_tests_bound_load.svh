@@ -121,12 +121,14 @@ task automatic test_write_bound_urgent();
   bit           [29:0] pages    [$];
   tb_axi_txn           txn;
   int                  cycles;
+  int unsigned         fill_writes;
 
   max_cycles = 600_000;
   if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 24_000;
   settings = bound_load_settings(!$test$plusargs("RESET_AGES"));
   start(ddr4_3200(), settings);
   load_pool(8, pages);
+  fill_writes = model.writes_checked;
 
   // Four ports, 40% writes, up to 16 bursts open each
   traffic.write_pct = 40;
@@ -142,9 +144,10 @@ task automatic test_write_bound_urgent();
   wait_idle();
 
   report_bounds();
-  if (model.writes_checked < 100 || load_long_bursts < 20 || load_qos_urgent < 50)
+  if (model.writes_checked - fill_writes < 100 || load_long_bursts < 20 || load_qos_urgent < 50)
     tb_log::error($sformatf("load too light: %0d writes, %0d long bursts, %0d AxQOS-urgent bursts",
-                            model.writes_checked, load_long_bursts, load_qos_urgent));
+                            model.writes_checked - fill_writes, load_long_bursts,
+                            load_qos_urgent));
 endtask
 
 // =============================================================================
@@ -162,6 +165,7 @@ task automatic test_read_bound_urgent();
   int                  cycles;
   int                  stream;
   int                  stream_open;
+  int unsigned         fill_reads;
 
   max_cycles = 600_000;
   if (!$value$plusargs("STREAM_OPEN=%d", stream_open)) stream_open = 16;
@@ -169,6 +173,7 @@ task automatic test_read_bound_urgent();
   settings = bound_load_settings(!$test$plusargs("RESET_AGES"));
   start(ddr4_3200(), settings);
   load_pool(8, pages);
+  fill_reads = model.reads_checked;
 
   traffic.write_pct = 20;
   random_pace(40, 30);
@@ -192,9 +197,9 @@ task automatic test_read_bound_urgent();
 
   report_bounds();
   $display("MEASURE urgent stream: %0d one-line reads on port 2 in %0d cycles", stream, cycles);
-  if (model.reads_checked < 500 || stream < cycles / 100 || load_long_bursts < 20)
+  if (model.reads_checked - fill_reads < 500 || stream < cycles / 100 || load_long_bursts < 20)
     tb_log::error($sformatf("load too light: %0d reads, %0d urgent stream reads, %0d long bursts",
-                            model.reads_checked, stream, load_long_bursts));
+                            model.reads_checked - fill_reads, stream, load_long_bursts));
 endtask
 
 // =============================================================================
