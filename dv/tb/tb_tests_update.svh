@@ -315,8 +315,9 @@ endtask
 // =============================================================================
 
 // Random bursts on four ports with PHY updates every 300 to 1500 cycles and
-// controller updates every 2500, each held up to 200 cycles. Longer holds
-// would break the normal read bound, which has no update term.
+// controller updates every 2500, each held up to 200 cycles. The reference
+// model leaves the update term out of the normal bounds, so longer holds
+// would fail reads that the specification allows.
 task automatic test_rand_updates();
   tb_dram_cfg_t        cfg;
   tb_ctrl_t            settings;
