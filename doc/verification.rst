@@ -3136,9 +3136,11 @@ section 5.
        while both ranks pull in REF. Seed 1 in 1x mode, seed 2 in 4x mode
        (``+REF_MODE=4``)
      - No command on the DFI while ``dfi_phyupd_ack_o`` is high. Every
-       request acknowledged, the acknowledge held until the request falls.
-       Refresh checks of section 9.1 with the refresh account of the device
-       model
+       request acknowledged within ``tRP`` plus one ``tRFC`` for each REF of
+       the postpone limit (8, 16 or 32) plus ``ALERT.window`` + 14 cycles
+       (specification section 7.6, 1,150 cycles in 1x and 2,078 in 4x
+       mode), the acknowledge held until the request falls. Refresh checks
+       of section 9.1 with the refresh account of the device model
    * - ``upd_phy_longest``
      - Two ranks, ``REF.pull_in`` clear. Two rounds of random bursts to both
        ranks, each followed by a PHY update held for the longest handshake

@@ -138,6 +138,18 @@ function automatic int update_ref_mode();
   return mode;
 endfunction
 
+// Longest wait from the PHY request to the acknowledge: tRP and a tRFC for
+// each of the postpone limit of REF owed, then the drain of ALERT.window + 14
+function automatic int phy_ack_limit();
+  return model.rp_cycles + refresh_limit() * model.rfc_cycles + model.alert_window + 14;
+endfunction
+
+task automatic check_phy_ack_wait();
+  if (updates_phy_wait_longest > phy_ack_limit())
+    tb_log::error($sformatf("dfi_phyupd_ack rose %0d cycles after the request, limit %0d",
+                            updates_phy_wait_longest, phy_ack_limit()));
+endtask
+
 function automatic bit masters_busy();
   foreach (master[p]) if (!master[p].idle()) return 1'b1;
   return 1'b0;
@@ -183,6 +195,7 @@ task automatic test_upd_phy_hold();
   if (updates_phy_longest < hold)
     tb_log::error($sformatf("dfi_phyupd_ack held at most %0d cycles, the PHY held %0d",
                             updates_phy_longest, hold));
+  check_phy_ack_wait();
   check_refresh_totals();
 endtask
 
@@ -243,6 +256,7 @@ task automatic test_upd_phy_longest();
   if (updates_phy_longest < hold)
     tb_log::error($sformatf("dfi_phyupd_ack held at most %0d cycles, the PHY held %0d",
                             updates_phy_longest, hold));
+  check_phy_ack_wait();
   check_refresh_totals();
 endtask
 
