@@ -359,20 +359,20 @@ endtask
 
 // Gaps between the ZQCS of a rank inside a window, and from the last of
 // them to the end of the window
-function automatic void zq_window_gaps(int r, longint from, longint until, output int count,
+function automatic void zq_window_gaps(int r, longint first, longint last, output int count,
                                        output longint longest);
   longint previous;
   count    = 0;
   longest  = 0;
   previous = -1;
   foreach (watch_times[r][CmdZqcs][k]) begin
-    if (watch_times[r][CmdZqcs][k] < from || watch_times[r][CmdZqcs][k] > until) continue;
+    if (watch_times[r][CmdZqcs][k] < first || watch_times[r][CmdZqcs][k] > last) continue;
     if (previous >= 0 && watch_times[r][CmdZqcs][k] - previous > longest)
       longest = watch_times[r][CmdZqcs][k] - previous;
     previous = watch_times[r][CmdZqcs][k];
     count++;
   end
-  if (previous >= 0 && until - previous > longest) longest = until - previous;
+  if (previous >= 0 && last - previous > longest) longest = last - previous;
 endfunction
 
 task automatic test_zq();
