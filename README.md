@@ -132,6 +132,15 @@ they run and report without failing the suite.
   port one line in every 6 to 13 cycles. The misses remain with the urgent
   stream of `read_bound_urgent` turned off. The bound or the design has to
   change, and neither has been changed yet.
+- `zq` seed 1 fails in its urgent phase (two ranks, tREFI 1560 nCK, four
+  urgent one-line reads of port 3 open and AxQOS-urgent random bursts on the
+  other ports). Its ZQCS spacing holds, but two urgent reads take 158 and 176
+  cycles against bounds of 154 and 134. The traced one reached the DFI 22
+  cycles after its entry and then waited for its R until rank 0 had served
+  the reads held by a REF that began five cycles before the entry. The
+  urgent bound counts only the REF of the read's own rank, while the older
+  reads of its port and ID share the bound, so either the design or the
+  bound has to change.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
