@@ -398,8 +398,11 @@ The tests are listed below.
    * - ``rand_1port``, ``rand_4port``
      - Random bursts of section 4 on one or four ports, random pacing. The
        seed selects page policy, bank hash and DBI. Plusargs add two ranks
-       (``+TWO_RANKS``), PHY update requests (``+PHYUPD``) and a stress mix
-       of partial writes on two pages (``+STRESS``)
+       (``+TWO_RANKS``), PHY update requests (``+PHYUPD``), a stress mix
+       of partial writes on two pages (``+STRESS``) and a ``MAP.row_sel``
+       value (``+ROW_SEL``, seeds 11 to 14 with 3, 3, 0 and 2). The reserved
+       value 3 is written as such and the device takes 17 row bits. With
+       ``+ROW_SEL`` one page of the pool has the top row bit set
      - Common checks
    * - ``bursts``
      - WRAP of every length and size, FIXED and narrow INCR, aligned and
@@ -903,11 +906,15 @@ section 5.
        initialization, never more than 8 ahead, exactly 8 ahead at some point
    * - ``zq``
      - Two ranks, ``ZQ.interval`` 1200 cycles, eight intervals idle, then ten
-       intervals of random bursts
+       intervals of random bursts. Then ``QOS.qos_en`` is set (threshold 11)
+       for ten intervals of random bursts on ports 0 to 2, while port 3
+       keeps four one-line reads with AxQOS 15 open to both ranks
      - Idle ZQCS gaps between the interval and the interval plus tRFC plus
        64 cycles, at least six per rank. Under traffic at least two per rank,
        gaps between the interval and the interval plus nine refresh
-       intervals plus tRFC plus 64 cycles
+       intervals plus tRFC plus 64 cycles. Under urgent load at least six
+       per rank, gaps at most ``ZQ.interval + tRFC + 64`` (specification
+       section 6.4), also from the last ZQCS to the end of the load
    * - ``powerdown``
      - Two ranks, ``PWR.pd_idle`` 32, six rounds of random bursts and idle
        gaps
@@ -1136,9 +1143,15 @@ listed below.
      - 8 REF per rank in the first 1520 cycles, 18 REF per rank over 10
        intervals, at most 7 and 8 pulled in
    * - ``zq``
-     - Pass
+     - Fail, known issue
      - Idle gaps 1210 to 1334 cycles, busy gaps 1552 to 1571 cycles
-       (interval 1200)
+       (interval 1200). Under urgent load 9 ZQCS per rank, longest gaps
+       1354 and 1343 cycles against 1404. Two urgent one-line reads of
+       port 3 took 158 and 176 cycles against bounds of 154 and 134. The
+       second reached the DFI 22 cycles after its entry, and its R waited
+       until rank 0 had served the reads held by a REF that began five
+       cycles before the entry, which the bound of a rank 1 read does not
+       count
    * - ``powerdown``
      - Pass
      - 6 PDE per rank with as many PDX, ``rank_sleep`` in 6 of 6 gaps, read
@@ -3183,9 +3196,11 @@ section 5.
        while both ranks pull in REF. Seed 1 in 1x mode, seed 2 in 4x mode
        (``+REF_MODE=4``)
      - No command on the DFI while ``dfi_phyupd_ack_o`` is high. Every
-       request acknowledged, the acknowledge held until the request falls.
-       Refresh checks of section 9.1 with the refresh account of the device
-       model
+       request acknowledged within ``tRP`` plus one ``tRFC`` for each REF of
+       the postpone limit (8, 16 or 32) plus ``ALERT.window`` + 14 cycles
+       (specification section 7.6, 1,150 cycles in 1x and 2,078 in 4x
+       mode), the acknowledge held until the request falls. Refresh checks
+       of section 9.1 with the refresh account of the device model
    * - ``upd_phy_longest``
      - Two ranks, ``REF.pull_in`` clear. Two rounds of random bursts to both
        ranks, each followed by a PHY update held for the longest handshake
