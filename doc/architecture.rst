@@ -963,7 +963,9 @@ queues (``rq_ins``, ``wq_ins``). The line offers, the free counts,
 ``wdb_stall`` and the scrub requests are register outputs of their units, so
 ``rq_ins`` and ``wq_ins`` arrive at the queues after one pass through the
 arbiter (779 ps and 906 ps at the slow corner with the configuration also
-taken from a register, section 3.6). The queues publish registered free counts.
+taken from a register, section 3.6). The 779 ps were timed without the aged
+pick below, which adds one AND-OR level to the read grant. The queues
+publish registered free counts.
 The arbiter grants a normal read only while ``rq_free`` exceeds the
 reservation of eight urgent entries, an urgent read while it is non-zero, and
 a write while ``wq_free`` is non-zero and ``wdb_stall`` is low.
@@ -981,6 +983,24 @@ for as long as both wait. The class select depends only on the scrub grant,
 the two ``any`` flags and the turn bit, and the grant and index are an
 AND-OR of the two one-hot picks.
 
+The normal read pick takes an aged line first. A port holds the ``age``
+field of a line that waits, so the arbiter keeps its own copy per port
+(``rd_age_q``), which takes the offered age in the first cycle of a line and
+counts on while the line is held (``rd_held_q``). The line enters the read
+queue with that age, so the queue counts on from the true age of the line.
+Two registers per port are computed from the age of the next cycle: the
+aged flag (``rd_aged_q``, age at least ``AGE.read``) and one row of the age
+order (``rd_older_q``, ties to the lower port). A held line that is aged and
+could enter is an aged request. If there is one, the normal grant goes to
+the aged request that is older than every other, which needs only the
+registered order and three AND terms per port. Otherwise the round-robin
+pick applies. Both picks move ``rd_ptr_normal_q``. The final select between
+them is the only level that the aged pick adds to the read grant, and no age
+compare lies on the path to ``rq_ins``. A line in its first cycle has no
+registered age yet and cannot win the aged pick, so an aged line can lose
+that one cycle to a younger line. The held ages all count up together, so
+the registered order stays exact while the lines wait.
+
 The entry delays that follow are counted in cycles in which the line could
 enter, that is, cycles with room for its class and, for a normal line, with
 its port in budget. They are given in the table below.
@@ -994,7 +1014,12 @@ its port in budget. They are given in the table below.
      - None
    * - Urgent line
      - At most 7, plus one for each scrub request granted meanwhile
-   * - Normal line in budget
+   * - Normal read line in budget, not aged
+     - At most 7 while no aged line could enter, plus one for each scrub
+       request granted meanwhile
+   * - Aged normal read line in budget, held
+     - Only by older aged lines, urgent turns and scrub requests
+   * - Normal write line in budget
      - At most 7, plus one for each scrub request granted meanwhile
 
 The pointer of a class reaches a waiting line after at most three grants to
@@ -1005,10 +1030,13 @@ urgent grant and to the urgent class after a normal grant. This gives 3 + 4
 cycles. The scrubber offers at most one
 request at a time, and its next read needs the return of the one before.
 The count restarts when a line leaves its class or its budget, because the
-pointers can then pass it. Per-port counters behind the assertions
+pointers can then pass it. The count of a normal read line also restarts in
+every cycle in which an aged line could enter, because aged grants move the
+pointer past it. Per-port counters behind the assertions
 ``a_rd_urgent_wait``, ``a_rd_normal_wait``, ``a_wr_urgent_wait`` and
-``a_wr_normal_wait`` check the limit of 7, and ``a_scrub_first`` and
-``a_scrub_wr_first`` check the scrub grants.
+``a_wr_normal_wait`` check the limit of 7, ``a_rd_oldest_first`` checks that
+a normal grant with aged requests goes to the oldest of them, and
+``a_scrub_first`` and ``a_scrub_wr_first`` check the scrub grants.
 
 An urgent read line with k urgent lines granted ahead of it and room in the
 read queue enters at most 2k + 2 cycles after it is offered. Of these, k

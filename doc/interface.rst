@@ -725,11 +725,17 @@ writes that a lent read lends its class to, are not counted in L_U.
 
 A waiting scrub read or scrub writeback enters its queue in the first cycle
 in which the queue can take it. Between the port lines of the two classes
-the arbiter takes turns whenever a line of each class waits, and it serves
-the ports of one class round robin. A waiting port line (a normal line only
-while its port is within budget) is therefore passed over in at most seven
-cycles in which its queue could take it, not counting the cycles that go to
-a scrub request.
+the arbiter takes turns whenever a line of each class waits. A normal read
+line whose age has reached ``AGE.read`` is granted ahead of every younger
+normal read line from the cycle after it is offered, and of several such
+lines the oldest goes first. The arbiter serves the other port lines of one
+class round robin. A waiting port line (a normal line only while its port
+is within budget) is therefore passed over in at most seven cycles in which
+its queue could take it, not counting the cycles that go to a scrub
+request. For a normal read line that has not aged, the count starts again
+in every cycle in which an aged normal read line could enter. From the
+cycle after it is offered, an aged line is passed over only by older aged
+lines, by the urgent class in its turns and by scrub requests.
 
 A port whose regulator is enabled (section 6.6) holds a normal line while
 its bucket holds less than one line, for as long as the programmed rate

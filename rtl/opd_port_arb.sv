@@ -123,6 +123,28 @@ module opd_port_arb
   end
 
   // ===========================================================================
+  // Age of the offered read lines
+  // ===========================================================================
+
+  // A port holds the age field of a line that waits, so the arbiter counts the
+  // waiting cycles itself. The aged flags and the age order are registered and
+  // cover only lines that were already offered in the cycle before, which
+  // keeps the age compares off the path from the grant to rq_ins.
+  logic [NumPorts-1:0]               rd_held_q;
+  logic [NumPorts-1:0][    AgeW-1:0] rd_age_q;
+  logic [NumPorts-1:0]               rd_aged_q;
+  logic [NumPorts-1:0][NumPorts-1:0] rd_older_q;
+  logic [NumPorts-1:0][    AgeW-1:0] rd_age;
+  logic [NumPorts-1:0][    AgeW-1:0] rd_age_next;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rd_age[p]      = rd_held_q[p] ? rd_age_q[p] : rd_line_i[p].age;
+      rd_age_next[p] = rd_age[p] + AgeW'(rd_age[p] != '1);
+    end
+  end
+
+  // ===========================================================================
   // Read grant
   // ===========================================================================
 
@@ -130,6 +152,7 @@ module opd_port_arb
   logic                rq_normal_ok;
   logic [NumPorts-1:0] rd_req_urgent;
   logic [NumPorts-1:0] rd_req_budget;
+  logic [NumPorts-1:0] rd_req_aged;
   logic                scrub_gnt;
 
   assign rq_urgent_ok  = (rq_free_i != '0);
@@ -137,6 +160,7 @@ module opd_port_arb
 
   assign rd_req_urgent = rd_line_valid_i & rd_urgent & {NumPorts{rq_urgent_ok}};
   assign rd_req_budget = rd_line_valid_i & ~rd_urgent & in_budget & {NumPorts{rq_normal_ok}};
+  assign rd_req_aged   = rd_req_budget & rd_held_q & rd_aged_q;
 
   // Scrub reads go first, one line per due scrub
   assign scrub_gnt     = scrub_valid_i && rq_normal_ok;
@@ -145,12 +169,17 @@ module opd_port_arb
   // One pick per class
   logic [NumPorts-1:0] rd_gnt_urgent;
   logic [NumPorts-1:0] rd_gnt_normal;
+  logic [NumPorts-1:0] rd_gnt_young;
+  logic [NumPorts-1:0] rd_gnt_aged;
   logic [   PortW-1:0] rd_idx_urgent;
   logic [   PortW-1:0] rd_idx_normal;
+  logic [   PortW-1:0] rd_idx_young;
+  logic [   PortW-1:0] rd_idx_aged;
   logic [   PortW-1:0] rd_ptr_urgent_q;
   logic [   PortW-1:0] rd_ptr_normal_q;
   logic                rd_any_urgent;
   logic                rd_any_normal;
+  logic                rd_any_aged;
 
   opd_rr_pick #(
       .Num(NumPorts)
@@ -167,10 +196,30 @@ module opd_port_arb
   ) u_rd_pick_normal (
       .req_i(rd_req_budget),
       .ptr_i(rd_ptr_normal_q),
-      .gnt_o(rd_gnt_normal),
-      .idx_o(rd_idx_normal),
+      .gnt_o(rd_gnt_young),
+      .idx_o(rd_idx_young),
       .any_o(rd_any_normal)
   );
+
+  // Oldest aged line
+  always_comb begin
+    rd_gnt_aged = '0;
+    rd_idx_aged = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      rd_gnt_aged[p] = rd_req_aged[p];
+      for (int unsigned k = 0; k < NumPorts; k++) begin
+        if (k != p) begin
+          rd_gnt_aged[p] &= !rd_req_aged[k] || rd_older_q[p][k];
+        end
+      end
+      rd_idx_aged |= PortW'(p) & {PortW{rd_gnt_aged[p]}};
+    end
+  end
+
+  assign rd_any_aged   = (rd_req_aged != '0);
+
+  assign rd_gnt_normal = rd_any_aged ? rd_gnt_aged : rd_gnt_young;
+  assign rd_idx_normal = rd_any_aged ? rd_idx_aged : rd_idx_young;
 
   // An urgent grant that passes over a waiting normal line hands the next
   // contested cycle to the normal class, which bounds the wait of both classes.
@@ -209,7 +258,7 @@ module opd_port_arb
       rd_gnt_daddr |= rd_daddr[p] & {$bits(opd_daddr_t) {rd_gnt[p]}};
       rd_gnt_slot |= rd_line_i[p].slot & {RobIdxW{rd_gnt[p]}};
       rd_gnt_tid |= rd_line_i[p].tid & {PortIdW{rd_gnt[p]}};
-      rd_gnt_age |= rd_line_i[p].age & {AgeW{rd_gnt[p]}};
+      rd_gnt_age |= rd_age[p] & {AgeW{rd_gnt[p]}};
     end
   end
 
@@ -360,6 +409,28 @@ module opd_port_arb
     end
   end
 
+  // Held line ages and their order, ties to the lower port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_held_q  <= '0;
+      rd_age_q   <= '0;
+      rd_aged_q  <= '0;
+      rd_older_q <= '0;
+    end else begin
+      rd_held_q <= rd_line_valid_i & ~rd_gnt;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (rd_line_valid_i[p]) begin
+          rd_age_q[p]  <= rd_age_next[p];
+          rd_aged_q[p] <= rd_age_next[p] >= cfg_q.age.read;
+        end
+        for (int unsigned k = 0; k < NumPorts; k++) begin
+          rd_older_q[p][k] <= (p < k) ? (rd_age_next[p] >= rd_age_next[k]) :
+                                        (rd_age_next[p] > rd_age_next[k]);
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Token buckets
   // ===========================================================================
@@ -451,7 +522,8 @@ module opd_port_arb
   // Lost cycles of a waiting line
   // A line is passed over in at most 2 NumPorts - 1 cycles in which it could enter and no
   // scrub request does. The count restarts when the line leaves its class or budget, since
-  // the pointers can then move past it.
+  // the pointers can then move past it. The count of a normal line restarts while an aged
+  // line could enter, because aged lines go first, oldest first.
   localparam int unsigned PassW = $clog2(2 * NumPorts + 1);
   localparam int unsigned PassMax = 2 * NumPorts - 1;
 
@@ -465,7 +537,8 @@ module opd_port_arb
   logic [NumPorts-1:0][PassW-1:0] wr_pass_normal_q;
 
   assign rd_wait_urgent = rd_line_valid_i & rd_urgent & ~rd_gnt;
-  assign rd_wait_normal = rd_line_valid_i & ~rd_urgent & in_budget & ~rd_gnt;
+  assign rd_wait_normal = rd_line_valid_i & ~rd_urgent & in_budget & ~rd_gnt &
+                          {NumPorts{rd_req_aged == '0}};
   assign wr_wait_urgent = wr_line_valid_i & wr_urgent & ~wr_gnt;
   assign wr_wait_normal = wr_line_valid_i & ~wr_urgent & in_budget & ~wr_gnt;
 
@@ -513,6 +586,17 @@ module opd_port_arb
 
     a_wr_normal_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wr_pass_normal_q[p] <= PassW'(PassMax));
+  end
+
+  // A normal grant with aged lines waiting goes to the oldest of them
+  for (genvar p = 0; p < NumPorts; p++) begin : g_aged
+    for (genvar k = 0; k < NumPorts; k++) begin : g_other
+      if (k != p) begin : g_pair
+        a_rd_oldest_first :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          rd_sel_normal && rd_req_aged[k] && rd_gnt[p] |-> rd_req_aged[p] && rd_age[p] >= rd_age[k]);
+      end
+    end
   end
 
   a_normal_in_budget :
