@@ -508,6 +508,17 @@ The tests are listed below.
        was not profiled
      - Every normal read within its bound of section 3.4. At least 500
        reads, one stream read per 100 cycles and 20 long bursts
+   * - ``aged_grant``
+     - ``AGE.read`` 64, page policy by seed. In each of three rounds
+       (``+ROUNDS``) port 0 opens eight normal reads of 16 lines, one per
+       ID, while ports 1 to 3 keep 24 one-line reads open each with RREADY
+       always high, until the reads of port 0 are done. The one-line reads
+       go to eight rows of the same four banks, so they miss and keep the
+       read queue full. Seeds 1 and 2
+     - No normal read grant of the port arbiter passes an aged line that
+       is older than the granted line and was offered in the cycle before,
+       with the line ages taken from the offers and counted on while a line
+       waits. At least 50 aged grants with a younger line waiting
 
 5.1 Urgent-bound load
 ---------------------

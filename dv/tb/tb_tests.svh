@@ -445,6 +445,7 @@ endtask
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
+`include "tb_tests_aged_grant.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -584,6 +585,7 @@ task automatic run_test(string name);
     "alert_ref_budget_4x":    test_alert_ref_budget(4);
     "write_bound_urgent":     test_write_bound_urgent();
     "read_bound_urgent":      test_read_bound_urgent();
+    "aged_grant":             test_aged_grant();
     "scrub_rate_load":        test_scrub_rate_load();
     "urgent_rob_hold":        test_urgent_rob_hold();
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
