@@ -122,16 +122,26 @@ they run and report without failing the suite.
   burst that holds the buffer lines would remove this wait and is not in
   the design.
 - The normal read bound of the Interface Specification, section 6.4, is
-  not met under the loads of `write_bound_urgent` and `read_bound_urgent`
-  (seeds 1 and 2 of each), which report normal reads of up to 2412 cycles
-  against a bound of 1550. The write bound holds in the same runs, with at
-  least 603 cycles of margin. In three failing reads that were traced, the
-  time went before their RD commands, behind the older normal lines of
-  their port, which the port splits in AR order. The bound charges those
-  lines two cycles each (B_R and B_N), while the loaded channel gave the
-  port one line in every 6 to 13 cycles. The misses remain with the urgent
-  stream of `read_bound_urgent` turned off. The bound or the design has to
-  change, and neither has been changed yet.
+  not met under the loads of `write_bound_urgent` seed 1 and
+  `read_bound_urgent` seeds 1 and 2, with least margins of -1109, -568 and
+  -318 cycles (at worst 2209 cycles against a bound of 1100).
+  `write_bound_urgent` seed 2 passes with 119 cycles to spare. At the port
+  arbiter an aged line now waits only for older normal lines and for
+  urgent lines. Between the entry and the last R beat of the failing reads
+  of `write_bound_urgent` seed 1, the channel issued 0.63 to 0.71 CAS
+  commands per cycle, 880 to 2,170 in all, so the `AGE.read` + 1024 term
+  covers about 700 lines at that rate. The bound has no term for the older
+  reads and writes of the other three ports or for urgent lines, and B_N
+  charges the older lines of the read's own port two cycles each, the R
+  time, whereas the shared channel serves them at a fraction of its rate.
+  Serving older work first cannot remove that work, so the bound or the
+  load of these tests has to change. How many of those CAS commands served
+  younger lines was not measured. The read queue orders aged lines by
+  their entry into the queue, so up to 56 younger lines that entered
+  earlier can still go first. With the urgent
+  stream of `read_bound_urgent` turned off (`+STREAM_OPEN=0`), seed 1 still
+  misses by up to 174 cycles and seed 2 keeps its bound, and both runs fail
+  the test's own check of the stream load.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
