@@ -614,7 +614,9 @@ on its port, and it waits for a normal burst on R only while
 ``QOS.interleave_off`` is set for the port. An urgent read lends its class to
 the older reads of its port and ID, wherever they are. While
 ``QOS.interleave_off`` is set, it also lends its class to a burst of another
-ID that holds R while the urgent read waits for R. A read that has been lent
+ID that holds R while the urgent read waits for R, and an urgent burst that
+waits for a reorder-buffer line lends its class to the normal IDs of its port
+that hold buffer lines (below). A read that has been lent
 the class lends it in turn to the queued writes of its line that it waits
 for, as an urgent read does. A lend reaches every queued read of the ID,
 so it can also promote reads of that ID that are younger than the urgent
@@ -626,17 +628,28 @@ ID has an outstanding urgent read or has been lent the urgent class, and as
 normal otherwise.
 
 A burst with lines that have no place in the reorder buffer yet starts on R
-once 16 of its lines are read (section 6.1). An urgent burst also starts
-short, with fewer lines, once every line that it holds in the buffer is read
-and at most one buffer line is free. Each line that it sends on R then frees
-a buffer line that only urgent lines can take, its own next line among them,
-and R waits between two beats of the burst until that next line is read. A
-burst that starts short takes R after every other urgent burst of its port
-that is ready, whatever their age, because its beats can wait for reads. A
-lent burst therefore never waits for a normal burst of another ID to be read
-or sent before it starts. It is already in the burst and ID tables, its lines
-take the urgent share of the buffer and of the read queue, and it waits for R
-only as B_R below allows.
+once 16 of its lines are read (section 6.1). A burst can start in full when
+every line that it still has to send holds a buffer line or when it holds at
+least 16 buffer lines, and it starts once all the lines that it holds are read.
+
+While a line of an urgent burst waits for a buffer line of its port, every
+normal ID of the port that holds a buffer line is lent the urgent class. The
+lend lasts until a burst of that ID leaves R, and it is renewed for as long as
+the wait goes on. The reads of such an ID are lent reads like any other, so
+buffer lines held by normal work are read and sent in the urgent class
+whenever an urgent burst needs them.
+
+An urgent burst also starts short, with fewer lines, once every line that it
+holds in the buffer is read, at most one buffer line is free, and no burst of
+another ID that can start in full holds a buffer line. Each line that it sends
+on R then frees a buffer line that only urgent lines can take, its own next
+line among them, and R waits between two beats of the burst until that next
+line is read. A burst that starts short takes R after every other urgent burst
+of its port that is ready, whatever their age, because its beats can wait for
+reads. A lent burst therefore waits for buffer lines only behind urgent bursts
+of other IDs, and their beats are counted in B_U. It is already in the burst
+and ID tables, its lines take the urgent share of the buffer and of the read
+queue, and it waits for R only as B_R below allows.
 
 The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
 except for L_U, which counts lines.
@@ -651,8 +664,10 @@ except for L_U, which counts lines.
        when the read entered the port tables
    * - B_U
      - Beats of the urgent bursts of other IDs on the same port that were
-       outstanding when the read entered the port tables, and of those that
-       take R while an older burst of the read's ID waits to start short,
+       outstanding when the read entered the port tables, of the bursts of
+       other IDs of the port that are lent the class for their buffer lines
+       before the read completes, and of those that take R while an older
+       burst of the read's ID waits for buffer lines or to start short,
        0 for a normal read
    * - B_R
      - Beats not yet sent of a normal burst of another ID that holds R in
