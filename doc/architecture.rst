@@ -2819,19 +2819,34 @@ and normal cursors could hold every slot while both are below it. In either
 case R stays idle and the port stops. The assertion ``a_start_reachable``
 fires when R is idle, no burst can start and no cursor can take a slot.
 
-A burst of an urgent ID is also complete when it holds a slot, every slot it
-holds is filled and at most one slot is free, and it then starts short.
-Normal bursts of other IDs can hold up to 28 slots while their own lines are
-read in the normal class, and an urgent burst below the threshold would
-otherwise wait until they have been read and sent. Once on R, such a burst
+A burst can start in full when ``split_done`` is set or ``held`` is at least
+the threshold. A burst of an urgent ID is also complete when it holds a slot,
+every slot it holds is filled, at most one slot is free and no burst that can
+start in full holds a slot, and it then starts short. Once on R, such a burst
 frees a slot at the end of each line, and the slot goes to an urgent line,
 because a normal line needs more than ``RobUrgentRsv`` free slots. Its own
 next line is offered as urgent from either cursor and takes it unless
 another urgent burst is on ``urgent_cur``. The beats wait on R for that
 line, so the pick and the load place such a short start behind every other
-ready urgent burst (below). ``a_urgent_start`` checks that such a burst
-takes an idle R, and ``a_normal_start`` that a normal burst never starts
-below the threshold with lines still unsplit.
+ready urgent burst (below).
+
+The bursts that can start in full go first because the slots they free let
+the urgent burst hold many lines in the read queue at once. A short start
+with the few slots left would send each line only after its slot has been
+read again behind every other urgent line of the channel. Normal bursts of
+other IDs can hold up to 28 slots while their own lines are read in the
+normal class, so their IDs are lent the urgent class while an urgent line
+waits for a slot (section 7.5).
+
+The condition is registered as ``full_hold_q``, set while a burst that can
+start in full holds a slot and in the cycle after any grant, because only a
+grant makes a burst hold a slot or reach the threshold. The flag therefore
+covers the live condition, and at worst it delays a short start by a cycle
+after the last such burst has left. A registered short pick is dropped when
+``full_hold_q`` is set in the load cycle. ``a_urgent_start`` checks that a
+short start takes an idle R, ``a_short_last`` that it never passes a burst
+that can start in full and holds a slot, and ``a_normal_start`` that a normal
+burst never starts below the threshold with lines still unsplit.
 
 An ID is ready when the burst at its ``r_head`` is complete and not on R. The
 beats of one burst are sent without a burst of another ID between them.
@@ -2885,13 +2900,14 @@ register instead, because the RAM cannot read a word in its write cycle.
 7.5 Urgent reads and class lending
 ----------------------------------
 
-An urgent read waits for two things only: the older bursts of its own ID and
-the end of a burst of another ID that already holds R. Both are promoted to
-the urgent class by one mechanism. The port drives ``rd_lend`` (valid, port,
-``tid``) to the read queue, at most one per port and cycle. Every read-queue
-entry with that port and ``tid`` sets its ``lent_q`` flag, and its age class
-becomes urgent when ``urgent_first`` allows, exactly as a read that an urgent
-read of its line promotes today.
+An urgent read waits for the older bursts of its own ID, for the end of a
+burst of another ID that already holds R, and for ROB slots that bursts of
+other IDs hold. All three are promoted to the urgent class by one
+mechanism. The port drives ``rd_lend`` (valid, port, ``tid``) to the read
+queue, at most one per port and cycle. Every read-queue entry with that port
+and ``tid`` sets its ``lent_q`` flag, and its age class becomes urgent when
+``urgent_first`` allows, exactly as a read that an urgent read of its line
+promotes today.
 
 The table below lists what is promoted, by which event, and where.
 
@@ -2915,13 +2931,30 @@ The table below lists what is promoted, by which event, and where.
      - ``lent`` set on that ID until the burst leaves R
      - ``rd_lend`` with its ``tid``
      - No change, the burst already holds R
+   * - An urgent line waits for a ROB slot only
+     - Every normal ID whose bursts hold a slot
+     - ``lent`` set on those IDs until a burst of the ID leaves R, and set
+       again while the wait goes on
+     - ``rd_lend`` with each ``tid`` in turn
+     - The IDs are picked as urgent, and no urgent burst starts short
+       while one of their bursts that can start in full holds a slot
 
-When both events want ``rd_lend`` in one cycle, the AR event goes first and
-the R event, which is a level, follows in the next cycle. ``rd_lend`` is
-registered inside the read queue, so it is compared one cycle after the port
-marks the ID. A line granted before the mark is then already in the queue
-and is promoted there, and a line granted after it carries the
-urgent class. A ``tid`` can be reused only after every line of its ID has
+The ROB registers ``hold_ids``, one bit per ID entry that holds a slot, and
+the split registers ``slot_wait``, set when the line of ``urgent_cur``, or
+the urgent line of ``normal_cur``, is held back by the slot rule alone. In
+the cycle after, every valid normal ID with a ``hold_ids`` bit is marked
+lent. The two registers keep the lend off the offer and pick paths, so the
+mark comes two cycles after the wait begins.
+
+The AR event sends its ``rd_lend`` in the cycle after the AR enters the
+tables. The other lends set a bit per ID in ``owed``, and one owed ID is
+sent per cycle when no AR event sends, lowest entry first. The R event goes
+straight out when nothing is owed. An owed bit is cleared when its ID entry
+is freed, because the entry can then be given to another ID. ``rd_lend`` is
+registered inside the read queue, so it is compared at least one cycle after
+the port marks the ID. A line granted before the mark is then already in the
+queue and is promoted there, and a line granted after it carries the urgent
+class. A ``tid`` can be reused only after every line of its ID has
 returned, so a lend never reaches a line of another ID. A line already
 issued to the DRAM needs no promotion, because its return takes a fixed time
 or its replay.
@@ -3016,7 +3049,7 @@ The changes between units are given in the table below.
    * - ``opd_rob``
      - Burst FIFO and head register replaced by the R pick. Allocation
        pointer replaced by a free vector. New ``slot_burst`` and
-       ``next_slot`` arrays
+       ``next_slot`` arrays. New output ``hold_ids_o`` toward the split
    * - ``opd_port_arb``
      - Read class from ``rd_line.urgent``, which includes the urgent port.
        Passes ``tid`` and ``age`` into ``rq_ins``

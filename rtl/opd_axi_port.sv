@@ -94,6 +94,7 @@ module opd_axi_port
   logic        [ BurstIdxW-1:0]                r_burst;
   logic                                        r_starved;
   logic                                        r_lend;
+  logic        [   PortIds-1:0]                hold_ids;
   logic        [     RobIdxW:0]                rob_free;
   logic        [   RobIdxW-1:0]                rob_slot;
   logic                                        grant;
@@ -132,6 +133,7 @@ module opd_axi_port
       .r_burst_i         (r_burst),
       .r_starved_i       (r_starved),
       .r_lend_i          (r_lend),
+      .hold_ids_i        (hold_ids),
       .rob_free_i        (rob_free),
       .rob_slot_i        (rob_slot),
       .grant_o           (grant),
@@ -175,6 +177,7 @@ module opd_axi_port
       .r_burst_o         (r_burst),
       .r_starved_o       (r_starved),
       .r_lend_o          (r_lend),
+      .hold_ids_o        (hold_ids),
       .rret_i            (rret_i),
       .rret_next_valid_i (rret_next_valid_i),
       .rret_next_i       (rret_next_i),

@@ -50,6 +50,7 @@ module opd_axi_rd_split
     input logic [BurstIdxW-1:0] r_burst_i,
     input logic                 r_starved_i,
     input logic                 r_lend_i,
+    input logic [  PortIds-1:0] hold_ids_i,
 
     // ROB slot allocation
     input  logic [    RobIdxW:0] rob_free_i,
@@ -421,6 +422,22 @@ module opd_axi_rd_split
       (b_id_urgent & head_hot_q) != '0, r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
   );
 
+  // An urgent line that waits only for a slot lends the class to the normal
+  // IDs that hold slots. Registered, so the lend adds no path into the offer.
+  logic slot_wait;
+  logic slot_wait_q;
+
+  assign slot_wait = (ucur_live && !u_ok) || (ncur_live && ((b_id_urgent & head_hot_q) != '0) &&
+                                              !n_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wait_q <= 1'b0;
+    end else begin
+      slot_wait_q <= slot_wait;
+    end
+  end
+
   // A new burst with nothing ahead of it is offered as it enters the tables
   assign fresh_cls = in_urgent || ((hit_vec & id_urgent) != '0);
   assign fresh_ok = take && !in_decerr_q && ((hit_vec & split_any_q) == '0) &&
@@ -552,15 +569,19 @@ module opd_axi_rd_split
   // ===========================================================================
 
   logic [PortIdW-1:0] done_tid;
-  logic               lend_pend_q;
-  logic [PortIdW-1:0] lend_pend_tid_q;
   logic               lend_rise;
   logic [PortIdW-1:0] r_tid;
+  logic [PortIds-1:0] done_vec;
+  logic [PortIds-1:0] hold_lend;
 
   assign done_tid = b_tid_q[r_done_burst_i];
   assign r_tid = b_tid_q[r_burst_i];
   assign lend_rise = r_lend_i && r_busy_i && !lent_q[r_tid] &&
                      !(r_done_i && (r_done_burst_i == r_burst_i));
+  assign done_vec = r_done_i ? (PortIds'(1) << done_tid) : '0;
+
+  // Normal IDs that hold slots while an urgent line waits for one
+  assign hold_lend = slot_wait_q ? (hold_ids_i & id_valid_q & ~id_urgent & ~done_vec) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -595,8 +616,8 @@ module opd_axi_rd_split
           end
         end
 
-        // Class lent to the burst that holds R
-        if (lend_rise && (r_tid == PortIdW'(e))) begin
+        // Class lent to the burst that holds R, or to a holder of slots
+        if ((lend_rise && (r_tid == PortIdW'(e))) || hold_lend[e]) begin
           lent_q[e] <= 1'b1;
         end
 
@@ -720,28 +741,49 @@ module opd_axi_rd_split
   // Lend notice
   // ===========================================================================
 
-  // An urgent burst that joins an outstanding ID goes first, and a lend to the
-  // burst on R waits one cycle behind it
+  // An urgent burst that joins an outstanding ID goes first, then the owed
+  // lends lowest entry first, then a lend to the burst on R in its own cycle.
+  // An owed notice is dropped when its ID entry is freed, so that it never
+  // reaches the next ID of the entry.
+  logic [PortIds-1:0] owed_q;
+  logic [PortIds-1:0] owed_new;
+  logic [PortIds-1:0] owed_sent;
+  logic [PortIds-1:0] id_freed;
+  logic [PortIdW-1:0] owed_idx;
+  logic               ar_lend;
+  logic               rise_now;
+
+  assign ar_lend  = take && in_urgent && hit;
+  assign rise_now = lend_rise && !ar_lend && (owed_q == '0);
+  assign owed_new = hold_lend | ((lend_rise && !rise_now ? PortIds'(1) : '0) << r_tid);
+  assign id_freed = (r_done_i && !b_has_next_q[r_done_burst_i]) ? done_vec : '0;
+
+  always_comb begin
+    owed_idx = '0;
+    for (int e = PortIds - 1; e >= 0; e--) begin
+      if (owed_q[e]) begin
+        owed_idx = PortIdW'(e);
+      end
+    end
+  end
+
+  assign owed_sent = (!ar_lend && (owed_q != '0)) ? (PortIds'(1) << owed_idx) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_lend_o       <= '0;
-      lend_pend_q     <= 1'b0;
-      lend_pend_tid_q <= '0;
+      rd_lend_o <= '0;
+      owed_q    <= '0;
     end else begin
-      if (take && in_urgent && hit) begin
+      owed_q <= ((owed_q & ~owed_sent) | owed_new) & ~id_freed;
+      if (ar_lend) begin
         rd_lend_o.valid <= 1'b1;
         rd_lend_o.tid   <= hit_idx;
-        lend_pend_q     <= lend_pend_q || lend_rise;
-        if (lend_rise) begin
-          lend_pend_tid_q <= r_tid;
-        end
-      end else if (lend_pend_q || lend_rise) begin
+      end else if (owed_q != '0) begin
         rd_lend_o.valid <= 1'b1;
-        rd_lend_o.tid   <= lend_pend_q ? lend_pend_tid_q : r_tid;
-        lend_pend_q     <= lend_pend_q && lend_rise;
-        if (lend_rise) begin
-          lend_pend_tid_q <= r_tid;
-        end
+        rd_lend_o.tid   <= owed_idx;
+      end else if (rise_now) begin
+        rd_lend_o.valid <= 1'b1;
+        rd_lend_o.tid   <= r_tid;
       end else begin
         rd_lend_o.valid <= 1'b0;
       end
@@ -929,6 +971,22 @@ module opd_axi_rd_split
 
   a_early_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_load |-> !offer_valid);
+
+  // A normal ID that holds a slot while an urgent line waits for one is lent
+  // the class, and every lend that raises an ID is owed a notice
+  for (genvar e = 0; e < PortIds; e++) begin : g_lend_chk
+    a_hold_lent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_wait_q && hold_ids_i[e] && id_valid_q[e] && !done_vec[e] |=> id_urgent[e]);
+
+    a_lend_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_lend[e] || (lend_rise && !rise_now && (r_tid == PortIdW'(e))) |=>
+        owed_q[e] || !id_valid_q[e]);
+
+    a_owed_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[e] |-> id_valid_q[e]);
+  end
 
   // A class is only ever raised while a line waits
   logic         held_q;

@@ -49,6 +49,7 @@ module opd_rob
     output logic [BurstIdxW-1:0] r_burst_o,
     output logic                 r_starved_o,
     output logic                 r_lend_o,
+    output logic [  PortIds-1:0] hold_ids_o,
 
     // Returned lines
     // Address, correctable flags and write index are not needed by a port
@@ -185,18 +186,33 @@ module opd_rob
   assign free_o       = free_cnt_q;
 
   // A long burst may start with part of its lines. An urgent burst also
-  // starts short, with the lines it holds, once it cannot get another slot,
-  // because normal bursts of other IDs can hold the rest of the slots until
-  // they have been read and sent.
+  // starts short, with the lines it holds, once it cannot get another slot
+  // and no burst that can start in full holds slots. Those bursts go first,
+  // because the slots they free let the urgent burst stream, and their IDs
+  // are lent the urgent class while an urgent line waits for a slot.
   logic [Bursts-1:0] full_ok;
   logic [Bursts-1:0] start_ok;
   logic              slots_out;
+  logic              full_hold;
+  logic              full_hold_q;
 
   assign slots_out = (free_cnt_q <= CountW'(1));
+  assign full_hold = ((full_ok & ~empty_q) != '0);
+
+  // Registered for timing. Only a grant makes a burst hold slots or reach the
+  // threshold, so counting a grant keeps the flag a superset of full_hold.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_hold_q <= 1'b0;
+    end else begin
+      full_hold_q <= full_hold || grant_i;
+    end
+  end
 
   for (genvar b = 0; b < Bursts; b++) begin : g_complete
-    assign full_ok[b]  = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
-    assign start_ok[b] = full_ok[b] || (id_urgent_i[tid_q[b]] && !empty_q[b] && slots_out);
+    assign full_ok[b] = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
+    assign start_ok[b] = full_ok[b] ||
+                         (id_urgent_i[tid_q[b]] && !empty_q[b] && slots_out && !full_hold_q);
     assign complete[b] = (filled_cnt_q[b] == held_q[b]) && start_ok[b];
   end
 
@@ -302,8 +318,11 @@ module opd_rob
   logic                 pre_q;
   logic [  RobIdxW-1:0] pre_slot;
 
+  // A short pick is dropped when a burst that can start in full took slots
+  // since the pick
   assign pick_ok = pick_valid_q && !(cur_valid_q && (cur_tid_q == pick_tid_q)) &&
-                   !(park_valid_q && (park_tid_q == pick_tid_q));
+                   !(park_valid_q && (park_tid_q == pick_tid_q)) &&
+                   !(pick_short_q && full_hold_q);
 
   // The next burst of the same ID follows without a new pick
   assign succ = next_i[cur_q];
@@ -401,6 +420,26 @@ module opd_rob
   // An urgent ID waits for a burst on R that still waits for its own lines
   assign r_lend_o = !interleave_i && cur_valid_q && pick_valid_q && pick_urgent_q && !id_urgent_i[cur_tid_q] &&
                     !(split_done_i[cur_q] && complete[cur_q]);
+
+  // IDs that hold slots, for the lend to the holders
+  logic [PortIds-1:0] hold_ids_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_ids_q <= '0;
+    end else begin
+      for (int e = 0; e < PortIds; e++) begin
+        logic holds;
+        holds = 1'b0;
+        for (int b = 0; b < Bursts; b++) begin
+          holds |= !empty_q[b] && (tid_q[b] == PortIdW'(e));
+        end
+        hold_ids_q[e] <= holds;
+      end
+    end
+  end
+
+  assign hold_ids_o = hold_ids_q;
 
   // ===========================================================================
   // Burst and slot update
@@ -845,13 +884,29 @@ module opd_rob
       split_done_i[load_burst] || (held_q[load_burst] >= CountW'(StartLines)));
 
   // An urgent head burst whose slots are all filled takes an idle R when no
-  // slot is free, whatever the other bursts of the port hold
+  // slot is free and no burst that can start in full holds slots
   for (genvar e = 0; e < PortIds; e++) begin : g_urgent_start_chk
     a_urgent_start :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cur_valid_q && id_valid_i[e] && id_urgent_i[e] && !empty_q[r_head_i[e]] &&
-      (filled_cnt_q[r_head_i[e]] == held_q[r_head_i[e]]) && (free_cnt_q == '0) |->
-        ##[1:2] cur_valid_q);
+      (filled_cnt_q[r_head_i[e]] == held_q[r_head_i[e]]) && (free_cnt_q == '0) &&
+      !full_hold_q |-> ##[1:2] cur_valid_q);
+  end
+
+  // A short start never passes a burst that can start in full and holds slots
+  a_short_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load && !full_ok[load_burst] |-> !full_hold);
+
+  a_full_hold_cover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full_hold |-> full_hold_q);
+
+  // The holder view names every ID with a held slot a cycle later
+  for (genvar b = 0; b < Bursts; b++) begin : g_hold_chk
+    a_hold_ids :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_q[b] |=> hold_ids_q[$past(
+        tid_q[b]
+    )]);
   end
 
   // No burst lost: a finished burst gives back every slot it held
@@ -884,7 +939,7 @@ module opd_rob
 
   a_start_reachable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !cur_valid_q && !start_any && (short_held != '0) |->
+    !cur_valid_q && !start_any && (short_held != '0) && !full_hold_q |->
       (free_cnt_q > CountW'(RobUrgentRsv)) ||
       ((free_cnt_q != '0) && (short_bursts >= CountW'(2))));
 
