@@ -73,6 +73,7 @@ typedef struct {
   int urgent_port_en;
   int qos_thresh;
   int qos_en;
+  int interleave_off;
   int age_urgent;
   int age_read;
   int age_write;
@@ -105,6 +106,7 @@ function automatic tb_ctrl_t ctrl_defaults();
   ctrl.urgent_port_en = 0;
   ctrl.qos_thresh     = 11;
   ctrl.qos_en         = 0;
+  ctrl.interleave_off = 0;
   ctrl.age_urgent     = 32;
   ctrl.age_read       = 1024;
   ctrl.age_write      = 2048;
@@ -177,7 +179,9 @@ function automatic void reg_image(tb_dram_cfg_t cfg, tb_ctrl_t ctrl, ref tb_reg_
   regs.push_back('{RegSched2, {24'h0, 8'(ctrl.rank_run)}, 0});
   regs.push_back('{RegQos,
                  {
-                   23'h0,
+                   16'h0,
+                   4'(ctrl.interleave_off),
+                   3'h0,
                    1'(ctrl.qos_en),
                    4'(ctrl.qos_thresh),
                    1'b0,

@@ -121,6 +121,7 @@ function automatic void set_config(tb_dram_cfg_t cfg, tb_ctrl_t settings);
   model.urgent_port = settings.urgent_port;
   model.qos_en = (settings.qos_en != 0);
   model.qos_thresh = settings.qos_thresh;
+  foreach (model.interleave_off[p]) model.interleave_off[p] = settings.interleave_off[p];
   model.rfc_cycles = (rfc(cfg) + 3) / 4;
   model.rp_cycles = (cfg.rp + 3) / 4;
   model.mod_cycles = (cfg.mod + 3) / 4;
@@ -443,6 +444,7 @@ endtask
 `include "tb_tests_sr_credit.svh"
 `include "tb_tests_bound_load.svh"
 `include "tb_tests_urgent_rob_hold.svh"
+`include "tb_tests_lend_hold.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
 
@@ -586,6 +588,12 @@ task automatic run_test(string name);
     "read_bound_urgent":      test_read_bound_urgent();
     "scrub_rate_load":        test_scrub_rate_load();
     "urgent_rob_hold":        test_urgent_rob_hold();
+    "lend_rob_long":          test_lend_rob("lend_rob_long", 1'b0, 1);
+    "lend_rob_long_ilo":      test_lend_rob("lend_rob_long_ilo", 1'b1, 1);
+    "lend_rob_two":           test_lend_rob("lend_rob_two", 1'b0, 2);
+    "lend_bursts_full":       test_lend_bursts_full();
+    "lend_split_order":       test_lend_split_order();
+    "lend_queue_full":        test_lend_queue_full();
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
     "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     "upd_phy_hold":           test_upd_phy_hold();
