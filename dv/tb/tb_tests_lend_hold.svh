@@ -170,6 +170,7 @@ task automatic lend_rob_round(bit [29:0] pages[$], int holders[$], ref tb_axi_tx
 endtask
 
 task automatic test_lend_rob(string name, bit interleave_off, int holder_count);
+  /*verilator no_inline_task*/
   bit        [29:0] pages  [$];
   tb_axi_txn        urgent [$];
   int               holders[$];
@@ -225,6 +226,7 @@ task automatic lend_table_round(bit [29:0] pages[$], bit [7:0] urgent_id, ref tb
 endtask
 
 task automatic test_lend_bursts_full();
+  /*verilator no_inline_task*/
   bit        [29:0] pages [$];
   tb_axi_txn        urgent[$];
   int               held;
@@ -278,6 +280,7 @@ task automatic lend_split_round(bit [29:0] pages[$], ref tb_axi_txn urgent[$], r
 endtask
 
 task automatic test_lend_split_order();
+  /*verilator no_inline_task*/
   bit        [29:0] pages [$];
   tb_axi_txn        urgent[$];
   int               held;
@@ -337,6 +340,7 @@ task automatic lend_queue_round(bit [29:0] pages[$], ref tb_axi_txn urgent[$], r
 endtask
 
 task automatic test_lend_queue_full();
+  /*verilator no_inline_task*/
   bit        [29:0] pages [$];
   tb_axi_txn        urgent[$];
   int               held;
