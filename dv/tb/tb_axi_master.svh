@@ -252,7 +252,7 @@ class tb_axi_master;
       left = unsent_lines(txn);
       if (left == 0) continue;
       unsent += left;
-      if (id_urgent(txn.id) || buffer_lent.exists(txn.id) || txn.t_lent >= 0) waiting = 1'b1;
+      if (id_urgent(txn.id) || buffer_lent.exists(txn.id)) waiting = 1'b1;
       if (!txn.urgent) holders[txn.id] = 1'b1;
     end
     if (waiting && unsent >= rob_lines) begin
@@ -323,7 +323,7 @@ class tb_axi_master;
   // A normal burst that takes R may delay every read of another ID still waiting
   function void start_burst(tb_axi_txn txn);
     r_holder        = txn;
-    txn.urgent_on_r = id_urgent(txn.id) || buffer_lent.exists(txn.id) || txn.t_lent >= 0;
+    txn.urgent_on_r = id_urgent(txn.id) || buffer_lent.exists(txn.id);
     foreach (read_queue[i])
     if (read_queue[i].t_entry >= 0 && read_queue[i].rdata.size() == 0)
       note_r_wait(read_queue[i], txn);
