@@ -244,6 +244,7 @@ class tb_axi_master;
     int        left;
     bit        waiting;
     bit        holders[bit [7:0]];
+    if (!model.buffer_lend) return;
     unsent  = 0;
     waiting = 1'b0;
     foreach (read_queue[i]) begin

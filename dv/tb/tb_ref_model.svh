@@ -34,6 +34,10 @@ class tb_ref_model;
   int             qos_thresh                       = 11;
   bit             interleave_off                   [4];
 
+  // Lend to normal IDs that hold buffer lines, off only to measure a design
+  // against the rule of section 6.4 before that lend
+  bit             buffer_lend                      = 1'b1;
+
   // Alert recovery term of the urgent bound, controller cycles
   int             alert_window                     = 10;
   int             alert_quiet                      = 52;
