@@ -2838,15 +2838,25 @@ other IDs can hold up to 28 slots while their own lines are read in the
 normal class, so their IDs are lent the urgent class while an urgent line
 waits for a slot (section 7.5).
 
-The condition is registered as ``full_hold_q``, set while a burst that can
-start in full holds a slot and in the cycle after any grant, because only a
-grant makes a burst hold a slot or reach the threshold. The flag therefore
+The short-start condition is registered as ``full_hold_q``, set while a
+burst that can start in full holds a slot and in the cycle after any grant,
+because only a grant makes a burst hold a slot or reach the threshold. The flag therefore
 covers the live condition, and at worst it delays a short start by a cycle
 after the last such burst has left. A registered short pick is dropped when
 ``full_hold_q`` is set in the load cycle. ``a_urgent_start`` checks that a
 short start takes an idle R, ``a_short_last`` that it never passes a burst
 that can start in full and holds a slot, and ``a_normal_start`` that a normal
 burst never starts below the threshold with lines still unsplit.
+
+While an urgent burst holds R and still has lines to split, the lines of
+the other bursts are offered only while more than ``RobUrgentRsv`` slots are
+free, as normal lines are. The burst on R then takes back each slot that it
+frees, so it keeps its lines in flight. Without this an urgent burst that
+waits for R takes the freed slots first, because ``urgent_cur`` is offered
+first, and leaves the burst on R with one line in flight. The split forms
+the condition as ``r_feed_q`` from the burst on R, its ID class and
+``split_done``, and ``a_feed_r`` checks that no other line is granted from
+the reserve while it holds.
 
 An ID is ready when the burst at its ``r_head`` is complete and not on R. The
 beats of one burst are sent without a burst of another ID between them.

@@ -637,7 +637,11 @@ normal ID of the port that holds a buffer line is lent the urgent class. The
 lend lasts until a burst of that ID leaves R, and it is renewed for as long as
 the wait goes on. The reads of such an ID are lent reads like any other, so
 buffer lines held by normal work are read and sent in the urgent class
-whenever an urgent burst needs them.
+whenever an urgent burst needs them. While an urgent burst holds R and has
+lines without a buffer line, the lines of other bursts take a buffer line
+only while more than four are free. Every line that the burst on R sends
+then frees a buffer line for its own next line, so it keeps the lines that
+it holds in flight, because the bursts that wait for R cannot pass it.
 
 An urgent burst also starts short, with fewer lines, once every line that it
 holds in the buffer is read, at most one buffer line is free, and no burst of

@@ -370,6 +370,8 @@ module opd_axi_rd_split
   // ===========================================================================
 
   logic                           starved;
+  logic                           u_slot;
+  logic                           n_slot;
   logic                           u_ok;
   logic                           n_ok;
   logic                           fresh_cls;
@@ -415,20 +417,39 @@ module opd_axi_rd_split
     return now - stamp;
   endfunction
 
+  // While an urgent burst on R has lines to split, other lines take a slot
+  // only while more than the urgent reserve is free. Each slot that the burst
+  // frees then goes back to its own next line, so it keeps its lines in
+  // flight, because the bursts that wait for R cannot pass it. Registered, so
+  // a change of the burst on R reaches the offer a cycle late.
+  logic r_feed_q;
+  logic r_keep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_feed_q <= 1'b0;
+    end else begin
+      r_feed_q <= r_busy_i && id_urgent[b_tid_q[r_burst_i]] && !b_split_done_q[r_burst_i];
+    end
+  end
+
   // A burst keeps the urgent class while it is on urgent_cur, also when its ID
   // stops being urgent, so that two normal bursts are never partly split
-  assign u_ok = ucur_live && slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
-  assign n_ok = ncur_live && slot_ok(
+  assign u_slot = slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
+  assign n_slot = slot_ok(
       (b_id_urgent & head_hot_q) != '0, r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
   );
+  assign r_keep = r_feed_q && (rob_free_i <= (RobIdxW + 1)'(RobUrgentRsv));
+  assign u_ok = ucur_live && u_slot && !(r_keep && (r_burst_i != ucur_q));
+  assign n_ok = ncur_live && n_slot && !(r_keep && (r_burst_i != fifo_head));
 
   // An urgent line that waits only for a slot lends the class to the normal
   // IDs that hold slots. Registered, so the lend adds no path into the offer.
   logic slot_wait;
   logic slot_wait_q;
 
-  assign slot_wait = (ucur_live && !u_ok) || (ncur_live && ((b_id_urgent & head_hot_q) != '0) &&
-                                              !n_ok);
+  assign slot_wait = (ucur_live && !u_slot) ||
+                     (ncur_live && ((b_id_urgent & head_hot_q) != '0) && !n_slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -987,6 +1008,12 @@ module opd_axi_rd_split
     a_owed_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[e] |-> id_valid_q[e]);
   end
+
+  // An urgent burst on R with lines to split is the only burst given slots
+  // from the urgent reserve
+  a_feed_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant && !from_fresh && r_keep |-> offer_burst == r_burst_i);
 
   // A class is only ever raised while a line waits
   logic         held_q;
