@@ -3481,12 +3481,10 @@ the table below.
        entry of the urgent read, bounds 130 to 134. The partial write was
        still queued at the urgent AR in 12 of 12 rounds
    * - ``urgent_rob_hold`` seeds 1 to 3
-     - Fail (known issue)
-     - 3, 6 and 5 of 16 directed rounds over their bound, at worst 384
-       cycles against 338, 415 against 320 and 478 against 314. Before an
-       urgent burst could start short of its lines, 1, 3 and 5 rounds, in
-       seed 1 397 cycles against 312 (B_old 70, B_R 2, 31 lines in
-       ``L_U``), and at worst 1126 cycles against 368 (seed 3)
+     - Pass
+     - Directed urgent read at most 253, 242 and 232 cycles from its entry,
+       against bounds of 397, 369 and 365 there, with the lend to the
+       normal IDs that hold buffer lines
    * - ``reset_mid_ids``
      - Pass
      - 

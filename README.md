@@ -111,16 +111,6 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- `urgent_rob_hold` seeds 1 to 3 fail in 3, 6 and 5 of their 16 directed
-  rounds, at worst 384 cycles against a bound of 338, 415 against 320 and
-  478 against 314 (on the RTL before the short start of an urgent burst, 1,
-  3 and 5 rounds, at worst 1126 against 368). A normal burst of another ID
-  holds most of the reorder buffer while its lines are read in the normal
-  class, so the lent 32-line burst starts short with the few buffer lines
-  left to it and then sends its lines only as fast as those lines are read
-  again behind 32 to 35 other urgent lines. Lending the class to the normal
-  burst that holds the buffer lines would remove this wait and is not in
-  the design.
 - The normal read bound of the Interface Specification, section 6.4, is
   not met under the loads of `write_bound_urgent` and `read_bound_urgent`
   (seeds 1 and 2 of each), which report normal reads of up to 2412 cycles
