@@ -597,7 +597,10 @@ counted from the same cycle to its last R beat, and they do not count cycles
 in which the master holds RREADY low. Each REF to the rank that is issued
 after the address handshake (for a write, after the last W beat), or less
 than ``tRFC`` before it so that it is still running then, adds ``tRFC`` in
-controller cycles. A request in either case is inside a refresh of its rank.
+controller cycles. An urgent read returns only after the older reads of its
+port and ID, so a REF to the rank of one of those reads that was outstanding
+at its address handshake counts in the same way. A request in either case is
+inside a refresh of its rank.
 Each controller or PHY update (section 7.6) whose handshake is high in that
 interval adds the time it is high plus ``ALERT.window`` + 34 cycles to the
 bounds of the table below, as it does to the urgent bound.

@@ -1154,15 +1154,12 @@ listed below.
      - 8 REF per rank in the first 1520 cycles, 18 REF per rank over 10
        intervals, at most 7 and 8 pulled in
    * - ``zq``
-     - Fail, known issue
-     - Idle gaps 1210 to 1334 cycles, busy gaps 1552 to 1571 cycles
-       (interval 1200). Under urgent load 9 ZQCS per rank, longest gaps
-       1354 and 1343 cycles against 1404. Two urgent one-line reads of
-       port 3 took 158 and 176 cycles against bounds of 154 and 134. The
-       second reached the DFI 22 cycles after its entry, and its R waited
-       until rank 0 had served the reads held by a REF that began five
-       cycles before the entry, which the bound of a rank 1 read does not
-       count
+     - Pass
+     - Idle gaps 1210 to 1334 cycles, busy gaps 1552 to 1568 cycles
+       (interval 1200). Under urgent load
+       10 and 9 ZQCS, longest gaps 1358 and 1349 cycles against 1404. The
+       urgent reads meet their bound, which counts the REF of the ranks of
+       the older reads of their ID (Interface Specification, section 6.4)
    * - ``powerdown``
      - Pass
      - 6 PDE per rank with as many PDX, ``rank_sleep`` in 6 of 6 gaps, read

@@ -295,6 +295,17 @@ class tb_axi_master;
       txn.beats_r_burst = other.len - other.rdata.size();
   endfunction
 
+  // An urgent read returns after the older reads of its ID, so a REF to
+  // their ranks holds it as well
+  function void note_old_ranks(tb_axi_txn txn);
+    bit ranks[2];
+    foreach (read_queue[i]) begin
+      if (read_queue[i].id != txn.id) continue;
+      model.request_ranks(read_queue[i], ranks);
+      for (int r = 0; r < 2; r++) txn.old_ranks[r] |= ranks[r];
+    end
+  endfunction
+
   // Bound terms are taken when the burst enters the port tables
   function void enter(tb_axi_txn txn, longint now);
     tb_axi_txn other;
@@ -445,6 +456,7 @@ class tb_axi_master;
       txn.stall_mark = r_stalls;
       txn.ref_mark   = tb_log::refreshes;
       txn.ref_marks  = model.ref_count;
+      if (txn.urgent) note_old_ranks(txn);
       read_queue.push_back(txn);
       model.on_ar(txn);
       txn.ref_running = model.refresh_running(txn, now);

@@ -63,6 +63,7 @@ class tb_axi_txn;
   longint                     ref_mark;
   longint                     ref_marks       [2];
   int                         ref_running;
+  bit                         old_ranks       [2];
 
   // Terms of the read bounds, in R beats
   int                         beats_old;

@@ -230,13 +230,20 @@ class tb_ref_model;
     end
   endfunction
 
+  // Ranks whose REF counts in the bound of a request, with the ranks of the
+  // older reads of an urgent read's ID
+  function void bound_ranks(tb_axi_txn txn, output bit ranks[2]);
+    request_ranks(txn, ranks);
+    for (int r = 0; r < 2; r++) ranks[r] |= txn.old_ranks[r];
+  endfunction
+
   // A REF of a rank of the request that is still running when the bound
   // starts counts like one issued later. The REF counter is sampled in the
   // same cycle, so a REF of that cycle is among the running ones.
   function int refresh_running(tb_axi_txn txn, longint start);
     bit ranks[2];
     int running;
-    request_ranks(txn, ranks);
+    bound_ranks(txn, ranks);
     running = 0;
     for (int r = 0; r < 2; r++) begin
       if (!ranks[r]) continue;
@@ -256,7 +263,7 @@ class tb_ref_model;
   function longint refresh_term(tb_axi_txn txn);
     bit     ranks[2];
     longint count;
-    request_ranks(txn, ranks);
+    bound_ranks(txn, ranks);
     count = txn.ref_running;
     for (int r = 0; r < 2; r++) if (ranks[r]) count += ref_count[r] - txn.ref_marks[r];
     return rfc_cycles * count;
