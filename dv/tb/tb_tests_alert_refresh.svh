@@ -504,6 +504,10 @@ task automatic own_hit_refs(int percent, int guard = 400, int reach = 0);
     own_refs_seen += int'(u_mon.counts[CmdRef] - seen);
     seen = u_mon.counts[CmdRef];
     if (u_phy.model.corrupt_queue.size() != 0) continue;
+
+    // A corrupted command whose alert has not fallen yet would make the
+    // device ignore the next one
+    if (own_hits > alert_falls.size()) continue;
     if (alert_falls.size() != 0 && longint'(tb_log::cycle) < alert_falls[$] + guard) continue;
     if (!rng.chance(percent)) continue;
     ref_cycle = last_ref_cycle();
