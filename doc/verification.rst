@@ -713,19 +713,15 @@ binary is built or run.
 8. Results
 ==========
 
-The results below are from the top-level list of ``make test`` on the RTL
-in which the maintenance request was first registered (Microarchitecture,
-section 5), before the refresh debt was carried through self-refresh. That
-list ran 170 tests, of which 163 passed and the 7 then listed in
-``dv/tests/cases/known_issues.list`` failed. On the current RTL the list of
-204 runs gave 201 passes and the 3 failures of ``urgent_preempt_refresh``
-and ``urgent_preempt_load`` that the known-issues list names, and the rows
-of section 12.3 are from that run. On the current RTL, in the coverage build
-of ``make ci``, a list of 232 runs gave 221 passes and the 10 failures that
-the known-issues list names. The 232nd run, ``read_bound_urgent`` seed 3, was
-stopped by hand after 256 s. The rows of the queue-entry, scrub-count and
-update tests are from that run and from a run of the affected tests at
-``-O2``, which gave the same verdicts.
+The results below are from the top-level list of ``make test``. On the
+current RTL the list of 259 runs at ``-O2`` gave 245 passes, the 13 failures
+that the known-issues list then named, and a failure of
+``alert_ref_no_sr_1x`` seed 2 that came from its test and has been corrected
+since. After that correction, and after the urgent bound of the reference
+model was made to count the REF of the ranks of older same-ID reads, the 78
+runs of the alert, lost-REF, urgent, lend and ``zq`` tests passed on the same
+RTL. Rows that were not rewritten for the current RTL give the figures of the
+earlier run in which they were written, on older RTL.
 
 .. list-table::
    :header-rows: 1

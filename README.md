@@ -83,19 +83,19 @@ current RTL (see the known issues).
 | Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
-| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 75 cycles (6 seeds, data bus 19.1% to 19.8% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
-| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 115 and 117 cycles on seeds 1 and 2, least margin 108 and 106 cycles against each read's bound | `make ci` (`alert_urgent`) |
+| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 75 cycles (6 seeds, at most 68, 74, 75, 70, 73 and 68; data bus 19.1% to 19.8% busy, 42.6% to 43.8% with the writes alone, measured before the current RTL) | `make test` (`urgent_bound`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 113 and 133 cycles on seeds 1 and 2, least margin 110 and 90 cycles against each read's bound | `make test` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 93.8% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.7% and 90.0% (2 seeds) | `make test` (`rand_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.0% and 89.8% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 232 runs), assertions on | every run passes but the known issues below | In the two-core CI run on the current RTL, 221 passed and the 10 failures that the known-issues list names (`urgent_preempt_*`, `urgent_rob_hold`, `write_bound_urgent` and `read_bound_urgent` seeds 1 and 2). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches passed their 16, 34, 32 and 12 runs | `make ci` (test step), `make unit` |
-| RTL line and branch coverage | 90% of lines and of branches | 98.4% of lines and 97.9% of branches over the tests of the same CI run, every cover point of the test plan reached. The coverage step of that run failed, because `read_bound_urgent` seed 3 was stopped by hand and left no data file | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +253.6 ps, 0 failing endpoints, 1,164,710 cells, 149,011 um2, on the current RTL | `make synth` |
-| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | No path between two units within 400 ps of the clock, so none below 280 ps. Worst path inside one unit +253.6 ps, from the write queue to the read queue inside `opd_cmd_queue` | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit c95cde6, 41 rows: 37 killed, M19 and M28 proved equivalent by eqy, M14 and M21 waived. In the CI run on the current RTL, M19 and M28 were proved equivalent again and the first 3 rows run (D01, D03, D11) were killed; the other 38 had not finished when this commit was made, so the current RTL has no full mutant result | `make ci` (mutant step) |
-| M19 and M28 equivalent to the design | proof | proved by eqy on the current RTL with the configuration copies, in the CI run | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | Not measured to the end on the current RTL. The run started beside a synthesis and the affected tests on other cores, took 3,678 s for the test build and list, and was still in its mutant step after about 95 minutes. On commit c95cde6, 81.9 minutes (4,916 s, exit 0) | `make ci` |
+| Top-level test list (`dv/tests/cases/top.list`, 259 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, four runs at a time on the 8-core machine beside a synthesis: 245 passed, 13 failed as the known-issues list then named, and `alert_ref_no_sr_1x` seed 2 failed, because its test armed a parity error while the alert of the one before was pending. After that test and the urgent bound of the reference model were corrected (REF of the ranks of older same-ID reads), the 78 alert, lost-REF, urgent, lend and `zq` runs passed on the same RTL, `zq` seed 1 among them, so 12 known failures remain (`urgent_preempt_*`, `read_bound_urgent` seeds 1 and 2, seven `bound_mix_*` runs). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches were not run on the current RTL | `dv/run_tests.sh` (`make test`) |
+| RTL line and branch coverage | 90% of lines and of branches | Not measured on the current RTL. On the RTL before it, 98.4% of lines and 97.9% of branches over the tests of the two-core CI run, every cover point of the test plan reached | `make ci` (coverage build of the test list) |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the current RTL | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps | `make synth` |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit c95cde6, 41 rows: 37 killed, M19 and M28 proved equivalent by eqy, M14 and M21 waived. Not run on the current RTL here; three rows (M01, M02, M04) moved to the new lines of their faults | `make ci` (mutant step) |
+| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on the RTL before the current one; not run on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | Not measured here on the current RTL. The CI of the landing of commit 3d7170a passed in 4,929 s. The test build of the current testbench took 307 s on four jobs beside a synthesis, against 2,049 s on two cores before its test tasks were kept out of line | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | On commit c95cde6, with the earlier minimum port delays and older RTL (see the known issues), 16 of 17 passed, run one at a time with two to five router threads: `opd_dfi_cmd`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (peak 12.0 GB), `opd_regs`, `opd_axi_rd_split` (peak 12.3 GB), `opd_axi_wr_split`, `opd_rd_queue` (worst setup slack +42.0 ps at WC), `opd_bank_timing` (synthesized flat), `opd_scheduler` (+5.0 ps at WC, on a path from input to output), `opd_wr_queue` (peak 15.2 GB), `opd_cmd_queue`, `opd_rob` (+94.1 ps, peak 10.3 GB), `opd_alert_replay` (+153.3 ps), `opd_maint` (+594.9 ps) and `opd_wr_path` (two router threads, peak 16.4 GB). `opd_rd_path` has no result after three attempts: its detailed router was stopped for lack of memory each time, at 24.3 GB with four threads and at 24.4 GB with two, alone on the machine (global route without overflow, +31.5 ps at WC). (Microarchitecture, section 8.3) | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
@@ -112,35 +112,37 @@ they run and report without failing the suite.
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
 - The normal read bound of the Interface Specification, section 6.4, is
-  not met under the loads of `write_bound_urgent` seed 1 and
-  `read_bound_urgent` seeds 1 and 2, with least margins of -1109, -568 and
-  -318 cycles (at worst 2209 cycles against a bound of 1100).
-  `write_bound_urgent` seed 2 passes with 119 cycles to spare. At the port
-  arbiter an aged line now waits only for older normal lines and for
-  urgent lines. Between the entry and the last R beat of the failing reads
-  of `write_bound_urgent` seed 1, the channel issued 0.63 to 0.71 CAS
-  commands per cycle, 880 to 2,170 in all, so the `AGE.read` + 1024 term
-  covers about 700 lines at that rate. The bound has no term for the older
-  reads and writes of the other three ports or for urgent lines, and B_N
-  charges the older lines of the read's own port two cycles each, the R
-  time, whereas the shared channel serves them at a fraction of its rate.
-  Serving older work first cannot remove that work, so the bound or the
-  load of these tests has to change. How many of those CAS commands served
-  younger lines was not measured. The read queue orders aged lines by
-  their entry into the queue, so up to 56 younger lines that entered
-  earlier can still go first. With the urgent
-  stream of `read_bound_urgent` turned off (`+STREAM_OPEN=0`), seed 1 still
-  misses by up to 174 cycles and seed 2 keeps its bound, and both runs fail
-  the test's own check of the stream load.
-- `zq` seed 1 fails in its urgent phase (two ranks, tREFI 1560 nCK, four
-  urgent one-line reads of port 3 open and AxQOS-urgent random bursts on the
-  other ports). Its ZQCS spacing holds, but two urgent reads take 158 and 176
-  cycles against bounds of 154 and 134. The traced one reached the DFI 22
-  cycles after its entry and then waited for its R until rank 0 had served
-  the reads held by a REF that began five cycles before the entry. The
-  urgent bound counts only the REF of the read's own rank, while the older
-  reads of its port and ID share the bound, so either the design or the
-  bound has to change.
+  not met under the loads of `read_bound_urgent` seeds 1 and 2 (least
+  margins -1790 and -36 cycles, at worst 3218 cycles against a bound of
+  1428) and of seven `bound_mix_*` runs, which have no urgent class at
+  all: `bound_mix_rand` 1 and 2 (-976, -749), `bound_mix_backlog` 1 and 2
+  and `bound_mix_backlog_2r` 1 and 2 (-33 to -139) and `bound_mix_writes`
+  5 (-1317). `write_bound_urgent` seeds 1 and 2 now pass. The port arbiter
+  grants the oldest aged normal read line first (section 6.4), which
+  `aged_grant` checks, and which removed some of the misses. The rest have
+  three causes, none of them mended. The bound has no term for the older
+  reads and writes of the other three ports or for urgent lines, and
+  serving older work first cannot remove that work. In the failing reads
+  of `write_bound_urgent` seed 1 before it passed, the channel issued 0.63
+  to 0.71 CAS commands per cycle, 880 to 2,170 between entry and last R,
+  so the `AGE.read` + 1024 term covers about 700 lines at that rate. B_N
+  charges one burst for each other normal ID, while R serves every older
+  complete burst of another ID first, which with narrow beats can exceed
+  the whole bound. And the read queue orders aged lines by their entry
+  into the queue, so up to 56 younger lines that entered it earlier can
+  still go first. The alternative bound of a read behind older reads of
+  its ID (2 n cycles after the last of them) has no B_R or B_N, so another
+  ID's burst taking R in between can also break it.
+- Lending the urgent class to the normal IDs that hold reorder-buffer lines
+  widens the urgent bound by their lines and beats (L_U and B_U). The
+  reference model cannot see buffer lines on AXI and assumes the lend in
+  every cycle in which it cannot be ruled out, so its bounds are upper
+  bounds. With the earlier design, which did not make this lend,
+  `urgent_rob_hold` seed 1 and `lend_rob_two` seed 2 also pass against
+  those wider bounds, so they no longer tell the two designs apart;
+  `lend_rob_long_ilo` seed 1 does (1121 cycles against a bound of 586 on
+  the earlier design, 287 against 602 now). A holder lent after the urgent
+  read entered counts in B_U but not in L_U.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
@@ -151,8 +153,9 @@ they run and report without failing the suite.
 - No unit has a layout of the current RTL. `make pnr` laid out 16 of the
   17 units on commit c95cde6, all of which passed, with minimum port delays
   of 150 ps on the inputs and 50 ps on the outputs. Since then the RTL of
-  `opd_port_arb`, `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_path`,
-  `opd_init_seq`, `opd_maint`, `opd_top` and `opd_pkg` has changed, and the
+  `opd_port_arb`, `opd_rob`, `opd_axi_rd_split`, `opd_axi_port`,
+  `opd_scheduler`, `opd_wr_queue`, `opd_rd_path`, `opd_init_seq`,
+  `opd_maint`, `opd_top` and `opd_pkg` has changed, and the
   constraints give 32 ps and -32 ps (Microarchitecture, section 8.1), so
   every unit needs a new layout with hold repair at its ports.
   `opd_rd_path` had no layout after three attempts, because its detailed
@@ -161,20 +164,20 @@ they run and report without failing the suite.
   overflow and +31.5 ps of setup slack at WC. At 20% core utilization
   instead of 10% its global route, run outside `make pnr` with the flow
   stopped there, had no overflow and +20.0 ps at WC, and halved the route
-  boxes of the router; its detailed route has not been run. The `port` and
-  `queue` smoke builds of `make netlist` need more than the 10 GB address
-  space per process that the target allows. Release 1.0 is therefore not
-  declared.
+  boxes of the router, so `syn/pnr_units.txt` now lists it at 20%; its
+  detailed route has not been run. The `port` and `queue` smoke builds of
+  `make netlist` needed more than the 10 GB address space per process that
+  the target allows, with the earlier testbench build; they have not been
+  run with the current one. Release 1.0 is therefore not declared.
 - With `REF.enable` clear, which is possible only before init, a second
   self-refresh has no REF between SRX and SRE, which the device forbids.
   This debug setting is not tested. Two REF of one rank inside one alert
   window would count as one lost REF; this needs tRFC of `ALERT.window` + 1
   cycles or less, which no listed speed bin has, and `a_one_ref_per_window`
   checks it.
-- During a controller or PHY update the RTL asserts that CKE does not
-  change, but the testbench models do not check it. No test starts an
-  update on a rank that holds REF of uncertain execution, which then
-  tolerates a shorter handshake (Interface Specification, section 7.6).
+- No test starts an update on a rank that holds REF of uncertain
+  execution, which then tolerates a shorter handshake (Interface
+  Specification, section 7.6).
 - The hold check of the layouts keeps 20 ps of the 50 ps clock uncertainty,
   because the cycle jitter cancels between launch and capture of one edge.
 - A REF lost to an alert is not replayed, because the controller cannot
