@@ -89,7 +89,7 @@ current RTL (see the known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.0% and 89.8% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 259 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, four runs at a time on the 8-core machine beside a synthesis: 245 passed, 13 failed as the known-issues list then named, and `alert_ref_no_sr_1x` seed 2 failed, because its test armed a parity error while the alert of the one before was pending. After that test and the urgent bound of the reference model were corrected (REF of the ranks of older same-ID reads), the 78 alert, lost-REF, urgent, lend and `zq` runs passed on the same RTL, `zq` seed 1 among them, so 12 known failures remain (`urgent_preempt_*`, `read_bound_urgent` seeds 1 and 2, seven `bound_mix_*` runs). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches were not run on the current RTL | `dv/run_tests.sh` (`make test`) |
+| Top-level test list (`dv/tests/cases/top.list`, 259 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, four runs at a time on the 8-core machine beside a synthesis: 245 passed, 13 failed as the known-issues list then named, and `alert_ref_no_sr_1x` seed 2 failed, because its test armed a parity error while the alert of the one before was pending. After that test and the urgent bound of the reference model were corrected (REF of the ranks of older same-ID reads), the 78 alert, lost-REF, urgent, lend and `zq` runs passed on the same RTL, `zq` seed 1 among them, so 12 known failures remain (`urgent_preempt_*`, `read_bound_urgent` seeds 1 and 2, seven `bound_mix_*` runs). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches passed their 16, 34, 32 and 12 runs | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | Not measured on the current RTL. On the RTL before it, 98.4% of lines and 97.9% of branches over the tests of the two-core CI run, every cover point of the test plan reached | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the current RTL | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps | `make synth` |
