@@ -75,7 +75,7 @@ The items below are built and run in the top-level tests.
 
 Every figure below comes from the target named beside it. The targets are
 those of the default queue and table sizes (Microarchitecture, section 2.1).
-The netlist figures and nine of the layouts are from commit c95cde6, older
+The netlist figures and eight of the layouts are from commit c95cde6, older
 than the current RTL (see the known issues).
 
 | Measure | Target | Result | Target of make |
@@ -96,7 +96,7 @@ than the current RTL (see the known issues).
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit c95cde6, 41 rows: 37 killed, M19 and M28 proved equivalent by eqy, M14 and M21 waived. Not run on the current RTL here; three rows (M01, M02, M04) moved to the new lines of their faults | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on the RTL before the current one; not run on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | Not measured here on the current RTL. The CI of the landing of commit 3d7170a passed in 4,929 s. The test build of the current testbench took 307 s on four jobs beside a synthesis, against 2,049 s on two cores before its test tasks were kept out of line | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | On the current RTL and constraints (commit fb787bf), 8 of 17 units laid out, all pass: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` and `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB), every one with zero unrouted nets and zero router violations. The first seven ran two at a time with four threads each, the scheduler alone with eight, with nothing else on the machine. The other nine units have no layout of the current RTL (see the known issues); the table of Microarchitecture, section 8.3, gives the earlier layouts on commit c95cde6 | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | On the current RTL and constraints (commit fb787bf), 9 of 17 units laid out, all pass: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB), every one with zero unrouted nets and zero router violations. The first seven ran two at a time with four threads each, the scheduler and the timing checker alone with eight, with nothing else on the machine. The other eight units have no layout of the current RTL (see the known issues); the table of Microarchitecture, section 8.3, gives the earlier layouts on commit c95cde6 | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -150,10 +150,9 @@ they run and report without failing the suite.
   that rule and fail, because writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
-- Nine units have no layout of the current RTL: `opd_bank_timing`,
-  `opd_wr_path`, `opd_rd_path`, `opd_axi_rd_split`, `opd_axi_wr_split`,
+- Eight units have no layout of the current RTL: `opd_wr_path`, `opd_rd_path`, `opd_axi_rd_split`, `opd_axi_wr_split`,
   `opd_rob`, `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue`. The other
-  eight passed with the current constraints (see the results). `make pnr`
+  nine passed with the current constraints (see the results). `make pnr`
   laid out 16 of the 17 units on commit c95cde6, all of which passed, with
   minimum port delays of 150 ps on the inputs and 50 ps on the outputs.
   Since then the RTL of
@@ -163,7 +162,7 @@ they run and report without failing the suite.
   constraints give 32 ps and -32 ps (Microarchitecture, section 8.1), so
   every unit needs a new layout with hold repair at its ports. The drop
   from floorplan to routed setup slack of `opd_port_arb` (384.9 ps) and
-  `opd_regs` (622.4 ps) is above the 280 ps margin of the paths between
+  `opd_regs` (622.4 ps) and `opd_bank_timing` (344.7 ps) is above the 280 ps margin of the paths between
   units in `make synth`; whether it falls on paths that leave the unit was
   not checked.
   `opd_rd_path` had no layout after three attempts, because its detailed
