@@ -119,8 +119,8 @@ they run and report without failing the suite.
   and `bound_mix_backlog_2r` 1 and 2 (-33 to -139) and `bound_mix_writes`
   5 (-1317). `write_bound_urgent` seeds 1 and 2 now pass. The port arbiter
   grants the oldest aged normal read line first (section 6.4), which
-  `aged_grant` checks, and which removed some of the misses. The rest have
-  three causes, none of them mended. The bound has no term for the older
+  `aged_grant` checks, and which removed some of the misses. The causes of
+  the rest, none of them mended, are these. The bound has no term for the older
   reads and writes of the other three ports or for urgent lines, and
   serving older work first cannot remove that work. In the failing reads
   of `write_bound_urgent` seed 1 before it passed, the channel issued 0.63
@@ -150,21 +150,20 @@ they run and report without failing the suite.
   that rule and fail, because writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
-- Eight units have no layout of the current RTL: `opd_wr_path`, `opd_rd_path`, `opd_axi_rd_split`, `opd_axi_wr_split`,
-  `opd_rob`, `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue`. The other
-  nine passed with the current constraints (see the results). `make pnr`
-  laid out 16 of the 17 units on commit c95cde6, all of which passed, with
-  minimum port delays of 150 ps on the inputs and 50 ps on the outputs.
-  Since then the RTL of
-  `opd_port_arb`, `opd_rob`, `opd_axi_rd_split`, `opd_axi_port`,
-  `opd_scheduler`, `opd_wr_queue`, `opd_rd_path`, `opd_init_seq`,
-  `opd_maint`, `opd_top` and `opd_pkg` has changed, and the
-  constraints give 32 ps and -32 ps (Microarchitecture, section 8.1), so
-  every unit needs a new layout with hold repair at its ports. The drop
-  from floorplan to routed setup slack of `opd_port_arb` (384.9 ps) and
-  `opd_regs` (622.4 ps) and `opd_bank_timing` (344.7 ps) is above the 280 ps margin of the paths between
-  units in `make synth`; whether it falls on paths that leave the unit was
-  not checked.
+- Eight units have no layout of the current RTL: `opd_wr_path`,
+  `opd_rd_path`, `opd_axi_rd_split`, `opd_axi_wr_split`, `opd_rob`,
+  `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue`. Their layouts on
+  commit c95cde6 (all but `opd_rd_path` passed) used minimum port delays of
+  150 ps on the inputs and 50 ps on the outputs. Since then the constraints
+  give 32 ps and -32 ps (Microarchitecture, section 8.1) and the RTL of
+  `opd_rob`, `opd_axi_rd_split`, `opd_wr_queue` (also inside
+  `opd_cmd_queue`) and `opd_rd_path` has changed, so each of the eight
+  needs a new layout with hold repair at its ports. The
+  other nine units passed on the current RTL and constraints (see the
+  results). The drop from floorplan to routed setup slack of `opd_port_arb`
+  (384.9 ps), `opd_regs` (622.4 ps) and `opd_bank_timing` (344.7 ps) is
+  above the 280 ps margin of the paths between units in `make synth`;
+  whether it falls on paths that leave the unit was not checked.
   `opd_rd_path` had no layout after three attempts, because its detailed
   router needed more memory than the machine has, at four threads (24.3 GB
   when it was stopped) and at two (24.4 GB); its global route had no
