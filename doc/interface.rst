@@ -659,7 +659,7 @@ and ID tables, its lines take the urgent share of the buffer and of the read
 queue, and it waits for R only as B_R below allows.
 
 The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
-except for L_U, which counts lines.
+except for L_U and L_N, which count lines.
 
 .. list-table::
    :header-rows: 1
@@ -671,11 +671,7 @@ except for L_U, which counts lines.
        when the read entered the port tables
    * - B_U
      - Beats of the urgent bursts of other IDs on the same port that were
-       outstanding when the read entered the port tables, of the bursts of
-       other IDs of the port that are lent the class for their buffer lines
-       before the read completes, and of those that take R while an older
-       burst of the read's ID waits for buffer lines or to start short,
-       0 for a normal read
+       outstanding when the read entered the port tables, 0 for a normal read
    * - B_R
      - Beats not yet sent of a normal burst of another ID that holds R in
        the first cycle in which a burst of the read's ID could take R,
@@ -683,9 +679,15 @@ except for L_U, which counts lines.
        line of that burst (2 at full beat size) unless
        ``QOS.interleave_off`` is set for its port
    * - B_N
-     - For a normal read, the beats of the oldest complete burst of every
-       other normal ID that entered the port tables before the read, at
-       most 7 bursts. R serves normal IDs oldest first
+     - For a normal read, the beats of every burst of another normal ID of
+       the port that entered the port tables before the read and was still
+       outstanding then. R serves complete normal bursts oldest first
+   * - L_N
+     - For a normal read, the lines of the other reads and writes of all
+       four ports that were outstanding when the read entered the port
+       tables (a write from its AW handshake to its B), and of the reads
+       that entered later and were urgent or lent the urgent class before
+       the read completed
    * - L_U
      - For an urgent read, the lines of the reads of all four ports that
        entered their port tables no later than the read, were still
@@ -710,12 +712,15 @@ The bound of each class is given in the table below.
      - ``128 + B_old + B_U + B_R + 4 max(0, L_U - 3)`` from the entry of the
        urgent read, with the B_old, B_U, B_R and L_U of the urgent read
    * - Normal read
-     - ``ceil(n / 28) (AGE.read + 1024) + 2 n + B_R + B_N``
+     - ``ceil(n / 28) (AGE.read + 1024) + 2 n + B_R + B_N + 4 L_N``
    * - Write (last W beat to B)
      - ``ceil(n / 32) (AGE.write + 1024) + 2 n``
 
 A normal read that follows older reads of its ID completes within its own
-bound or within ``2 n`` cycles after the last of them, whichever is later.
+bound or within ``2 n + B_R + B_N`` cycles after the last of them, whichever
+is later. The older work of the channel and the urgent work go ahead of a
+normal read, and L_N charges each of their lines 4 cycles, with the same
+assumption of lines spread over the banks as the urgent term below.
 B responses return in AW order on a port, so a write completes within its
 own bound or within ``2 n`` cycles after the B of the previous write of its
 port, whichever is later. An
