@@ -29,11 +29,6 @@ class tb_axi_master;
   tb_axi_txn        r_paused;
   tb_axi_txn        admit_queue   [$];
 
-  // Buffer lines of the port, and the IDs lent the urgent class for their
-  // buffer lines with the first cycle of each lend
-  int               rob_lines          = 32;
-  longint           buffer_lent   [bit [7:0]];
-
   // Driven values
   bit               ar_valid;
   bit               aw_valid;
@@ -195,7 +190,6 @@ class tb_axi_master;
     r_holder    = null;
     r_paused    = null;
     admit_queue.delete();
-    buffer_lent.delete();
     reads_open  = 0;
     writes_open = 0;
     r_waiting   = 1'b0;
@@ -225,52 +219,6 @@ class tb_axi_master;
     return 1'b0;
   endfunction
 
-  function int unsent_lines(tb_axi_txn txn);
-    int lines;
-    lines = 0;
-    foreach (txn.segments[s]) if (txn.segments[s].last >= txn.rdata.size()) lines++;
-    return lines;
-  endfunction
-
-  // A line of an urgent or lent burst waits for a buffer line only while all
-  // but one buffer line are held, and a buffer line is held only by an unsent
-  // line of an entered burst. While both can be true, every normal ID with an
-  // unsent line is taken as lent, until a burst of that ID leaves R after the
-  // lend began. The port does not show which lines hold buffer lines, so the
-  // lend is taken wherever the AXI side cannot rule it out.
-  function void note_buffer_lend(longint now);
-    tb_axi_txn txn;
-    int        unsent;
-    int        left;
-    bit        waiting;
-    bit        holders[bit [7:0]];
-    if (!model.buffer_lend) return;
-    unsent  = 0;
-    waiting = 1'b0;
-    foreach (read_queue[i]) begin
-      txn = read_queue[i];
-      if (txn.t_entry < 0 || txn.t_entry > now || txn.decerr) continue;
-      left = unsent_lines(txn);
-      if (left == 0) continue;
-      unsent += left;
-      if (id_urgent(txn.id) || buffer_lent.exists(txn.id)) waiting = 1'b1;
-      if (!txn.urgent) holders[txn.id] = 1'b1;
-    end
-    if (waiting && unsent >= rob_lines) begin
-      foreach (holders[id]) if (!buffer_lent.exists(id)) buffer_lent[id] = now;
-    end
-    if (buffer_lent.num() == 0) return;
-
-    foreach (read_queue[i]) begin
-      txn = read_queue[i];
-      if (txn.t_entry < 0 || txn.t_entry > now || txn.t_buffer_lent >= 0) continue;
-      if (!buffer_lent.exists(txn.id)) continue;
-      txn.t_buffer_lent = now;
-      if (txn.t_lent < 0) txn.t_lent = now;
-      model.hit("read lent the class for the buffer lines of its ID");
-    end
-  endfunction
-
   function bit admits(tb_axi_txn txn);
     int bursts;
     bit held   [bit [7:0]];
@@ -289,7 +237,6 @@ class tb_axi_master;
 
   function void note_r_wait(tb_axi_txn txn, tb_axi_txn other);
     if (other == null || other.id == txn.id || id_urgent(other.id)) return;
-    if (buffer_lent.exists(other.id)) return;
     if (other.line_beats() > txn.beats_r_line) txn.beats_r_line = other.line_beats();
     if (other.len - other.rdata.size() > txn.beats_r_burst)
       txn.beats_r_burst = other.len - other.rdata.size();
@@ -318,13 +265,8 @@ class tb_axi_master;
         txn.beats_old += other.len;
       end else if (id_urgent(other.id)) begin
         txn.beats_urgent += other.len;
-        txn.urgent_uids.push_back(other.uid);
-      end else begin
-        if (!longest.exists(other.id) || longest[other.id] < other.len) longest[other.id] = other.len;
-        if (buffer_lent.exists(other.id)) begin
-          txn.beats_urgent += other.len;
-          txn.urgent_uids.push_back(other.uid);
-        end
+      end else if (!longest.exists(other.id) || longest[other.id] < other.len) begin
+        longest[other.id] = other.len;
       end
     end
     foreach (longest[id]) txn.beats_normal += longest[id];
@@ -334,16 +276,14 @@ class tb_axi_master;
 
   // A normal burst that takes R may delay every read of another ID still waiting
   function void start_burst(tb_axi_txn txn);
-    r_holder        = txn;
-    txn.urgent_on_r = id_urgent(txn.id) || buffer_lent.exists(txn.id);
+    r_holder = txn;
     foreach (read_queue[i])
     if (read_queue[i].t_entry >= 0 && read_queue[i].rdata.size() == 0)
       note_r_wait(read_queue[i], txn);
   endfunction
 
   function bit may_interleave(tb_axi_txn txn, tb_axi_txn paused);
-    return !model.interleave_off[port] && txn.rdata.size() == 0 &&
-        (id_urgent(txn.id) || buffer_lent.exists(txn.id)) &&
+    return !model.interleave_off[port] && txn.rdata.size() == 0 && id_urgent(txn.id) &&
         paused.id != txn.id && paused.starts_line(paused.rdata.size());
   endfunction
 
@@ -388,7 +328,6 @@ class tb_axi_master;
     txn.stall_done = r_stalls;
     read_queue.delete(index);
     if (r_holder == txn) r_holder = null;
-    if (buffer_lent.exists(txn.id) && buffer_lent[txn.id] < now) buffer_lent.delete(txn.id);
     if (index != 0) model.hit("read passed an older read of another ID");
 
     found = 1'b0;
@@ -540,8 +479,6 @@ class tb_axi_master;
       end
       tb_log::note_progress();
     end
-    note_buffer_lend(now);
-
     // Read bounds leave out every cycle with RREADY low, also with no beat waiting
     r_waiting = rsp.r_valid && !r_ready;
     if (!r_ready) r_stalls++;

@@ -71,13 +71,6 @@ class tb_axi_txn;
   int                         beats_normal;
   int                         beats_r_line;
   int                         beats_r_burst;
-  int                         beats_lent;
-  int unsigned                urgent_uids[$];
-
-  // First cycle of a lend for the buffer lines of its ID, and the class of
-  // its ID when its first beat took R
-  longint                     t_buffer_lent   = -1;
-  bit                         urgent_on_r;
 
   // Older urgent and lent read lines of the channel ahead of an urgent read
   int                         lines_urgent;

@@ -34,10 +34,6 @@ class tb_ref_model;
   int             qos_thresh                       = 11;
   bit             interleave_off                   [4];
 
-  // Lend to normal IDs that hold buffer lines, off only to measure a design
-  // against the rule of section 6.4 before that lend
-  bit             buffer_lend                      = 1'b1;
-
   // Alert recovery term of the urgent bound, controller cycles
   int             alert_window                     = 10;
   int             alert_quiet                      = 52;
@@ -428,48 +424,6 @@ class tb_ref_model;
     return lines;
   endfunction
 
-  // B_U beats that the entry could not see: bursts of other IDs of the port
-  // lent the class for their buffer lines before the read completes, and
-  // urgent or lent bursts of other IDs that take R after the entry while an
-  // older burst of the read's ID has not started. Bursts that ended by the
-  // entry, and those already counted at the entry, are left out.
-  function int lent_beats(tb_axi_txn txn);
-    int        port = txn.port & 3;
-    tb_axi_txn other;
-    longint    older_start;
-    bit        counted[int unsigned];
-    int        beats;
-
-    foreach (txn.urgent_uids[i]) counted[txn.urgent_uids[i]] = 1'b1;
-    older_start = -1;
-    foreach (port_txns[port][i]) begin
-      other = port_txns[port][i];
-      if (other == txn || other.write || other.decerr || other.dropped || other.id != txn.id)
-        continue;
-      if (other.t_addr >= txn.t_addr || other.rcycle.size() == 0) continue;
-      if (other.t_done >= 0 && other.t_done <= txn.t_entry) continue;
-      if (other.rcycle[0] > older_start) older_start = other.rcycle[0];
-    end
-
-    beats = 0;
-    foreach (port_txns[port][i]) begin
-      other = port_txns[port][i];
-      if (other == txn || other.write || other.decerr || other.dropped || other.id == txn.id)
-        continue;
-      if (counted.exists(other.uid) || other.t_entry < 0 || other.t_entry >= txn.t_done) continue;
-      if (other.t_done >= 0 && other.t_done <= txn.t_entry) continue;
-      if (other.t_buffer_lent >= 0 && other.t_buffer_lent < txn.t_done) begin
-        beats += other.len;
-        hit("urgent bound counts a burst lent for its buffer lines");
-      end else if (other.urgent_on_r && other.rcycle.size() != 0 &&
-                   other.rcycle[0] > txn.t_entry && other.rcycle[0] < older_start) begin
-        beats += other.len;
-        hit("urgent bound counts a burst that took R ahead of an older burst of its ID");
-      end
-    end
-    return beats;
-  endfunction
-
   // The 128-cycle budget holds three older urgent lines. Each further line
   // adds a quarter of tFAW (8.5 nCK) stretched by the write slots that may
   // cut in (43 cycles every 64 cycles of read mode), 3.6 cycles rounded up.
@@ -554,8 +508,8 @@ class tb_ref_model;
                       older.text(),
                       txn.text()
                       ));
-        $display("       urgent read: entry %0d, last R %0d, B_old %0d, B_U %0d + %0d lent, B_R %0d",
-                 txn.t_entry, txn.t_done, txn.beats_old, txn.beats_urgent, txn.beats_lent,
+        $display("       urgent read: entry %0d, last R %0d, B_old %0d, B_U %0d, B_R %0d",
+                 txn.t_entry, txn.t_done, txn.beats_old, txn.beats_urgent,
                  interleave_off[txn.port] ? txn.beats_r_burst : txn.beats_r_line);
       end
     end
@@ -797,11 +751,9 @@ class tb_ref_model;
     urgent_line = txn.urgent && txn.lines() == 1 && urgent_checked;
     recovery = urgent_line ? alert_term(txn) : 0;
     if (urgent_line) begin
-      txn.beats_lent = lent_beats(txn);
       bound = urgent_bound + urgent_allowance(txn) + urgent_load_term(txn) + txn.beats_old +
-          txn.beats_urgent + txn.beats_lent + beats_r + recovery;
-      if (txn.beats_old + txn.beats_urgent + txn.beats_lent + beats_r != 0)
-        hit("urgent bound extended");
+          txn.beats_urgent + beats_r + recovery;
+      if (txn.beats_old + txn.beats_urgent + beats_r != 0) hit("urgent bound extended");
       if (promoted_lines != 0) begin
         urgent_promoted_reads++;
         urgent_promoted_lines += promoted_lines;
@@ -834,8 +786,8 @@ class tb_ref_model;
                txn.beats_normal, refresh, update, regulator, txn.t_prev,
                txn.stall_done - txn.stall_mark);
       if (urgent_line)
-        $display("       B_old %0d, B_U %0d + %0d lent, B_R %0d, L_U %0d", txn.beats_old,
-                 txn.beats_urgent, txn.beats_lent, beats_r, txn.lines_urgent);
+        $display("       B_old %0d, B_U %0d, B_R %0d, L_U %0d", txn.beats_old, txn.beats_urgent,
+                 beats_r, txn.lines_urgent);
     end
     if (latency > max_read_latency) max_read_latency = latency;
     if (txn.urgent && txn.lines() == 1) begin

@@ -288,11 +288,9 @@ module tb_top;
     rng           = new(64'(seed) * 64'd7919);
     map           = new();
     model         = new(map);
-    model.buffer_lend = !$test$plusargs("NO_BUFFER_LEND");
     traffic       = new(64'(seed) * 64'd104729 + 64'd3, model);
     apb           = new(apb_vif);
     foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
-    foreach (master[p]) master[p].rob_lines = RobEntries;
     tb_ecc::init();
     env_ready = 1'b1;
 
