@@ -3473,6 +3473,26 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
        with 6% long ones on ports 1 to 3
      - Every urgent read within its bound, and every older read of its port
        and ID within the same bound from the entry of the urgent read
+   * - ``urgent_defer``
+     - Load of ``urgent_rob_hold``. In each of 16 rounds port 1 takes the AR
+       of a normal read of 56 beats from byte 32 of a line (29 lines, ID 7),
+       normal reads of ID 0 of 2, 1 and 32 lines 19, 22 and 53 cycles later,
+       and a one-line urgent read of ID 0 141 cycles after the first AR, so
+       that the reads ask for every reorder-buffer line of the port
+     - As ``urgent_rob_hold``. In at least one round the holder has not
+       started on R and the 32-line read is open at the urgent entry. The R
+       cycles of each round are printed on an ``INFO`` line
+   * - ``urgent_defer_ilo``
+     - As ``urgent_defer`` with ``QOS.interleave_off`` set for port 1
+     - As ``urgent_defer``
+   * - ``urgent_defer_two``
+     - As ``urgent_defer`` with two holders, 26 beats of ID 7 (14 lines) and
+       28 beats of ID 6 (15 lines) 6 cycles later
+     - As ``urgent_defer``
+   * - ``urgent_defer_narrow``
+     - As ``urgent_defer`` with a holder of 228 beats of 8 bytes (29 lines),
+       so that it holds R for 228 cycles while B_R allows 8 beats
+     - As ``urgent_defer``
    * - ``lend_chain``
      - Port 2 reads a pool of two pages to keep read mode. Port 1 writes a
        partial line, port 0 then reads that line (ID 5, AxQOS 0), and 4 to

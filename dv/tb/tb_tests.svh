@@ -447,6 +447,7 @@ endtask
 `include "tb_tests_bound_load.svh"
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_lend_hold.svh"
+`include "tb_tests_urgent_defer.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
 `include "tb_tests_bound_mix.svh"
@@ -599,6 +600,10 @@ task automatic run_test(string name);
     "lend_bursts_full":       test_lend_bursts_full();
     "lend_split_order":       test_lend_split_order();
     "lend_queue_full":        test_lend_queue_full();
+    "urgent_defer":           test_urgent_defer("urgent_defer", 1'b0, 1);
+    "urgent_defer_ilo":       test_urgent_defer("urgent_defer_ilo", 1'b1, 1);
+    "urgent_defer_two":       test_urgent_defer("urgent_defer_two", 1'b0, 2);
+    "urgent_defer_narrow":    test_urgent_defer("urgent_defer_narrow", 1'b0, 1, 1'b1);
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
     "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     "upd_phy_hold":           test_upd_phy_hold();
