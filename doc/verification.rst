@@ -253,18 +253,27 @@ those of the specification, section 6.4, and are listed in the table below.
    * - Urgent read of one line, DDR4-3200 and reset ``AGE`` values
      - ``128 + B_old + B_U + B_R + 4 max(0, L_U - 3)``
    * - Every other read of ``n`` lines
-     - ``ceil(n / 28) (AGE.read + 1024) + 2n + B_R + B_N``
+     - ``ceil(n / 28) (AGE.read + 1024) + 2n + B_R + B_N + 4 L_N``
    * - Write of ``n`` lines
      - ``ceil(n / 32) (AGE.write + 1024) + 2n``
 
 The terms are taken by the master as follows. ``B_old`` and ``B_U`` are the
 beats of the outstanding reads of the same ID, and of other IDs that have an
-outstanding urgent read, when the read enters. ``B_N`` is the sum over the
-other IDs of the longest outstanding burst of each. ``B_R`` is taken from
-every normal burst of another ID that held or took R while the read waited
-for its first beat, as the largest of their lines for an urgent read while
-the interleave is enabled, and as the most beats not yet sent otherwise.
+outstanding urgent read, when the read enters. ``B_N`` is the sum of the
+beats of every entered and outstanding burst of the other IDs of the port
+that have no outstanding urgent read, when the read enters. ``B_R`` is
+taken from every normal burst of another ID that held or took R while the
+read waited for its first beat, as the largest of their lines for an urgent
+read while the interleave is enabled, and as the most beats not yet sent
+otherwise.
 These are upper bounds on the terms of the specification.
+
+``L_N`` is taken by the model. It counts the lines of every other read and
+write of the four ports that is outstanding when the read enters, a read
+from its AR handshake to its last R beat and a write from its AW handshake
+to its B. It adds the lines of the reads that entered in the same cycle or
+later and were in the urgent class, as defined for ``L_U`` below, before
+the read completed.
 
 ``L_U`` is taken by the model when the urgent read completes, from the reads
 of all four ports that it keeps from their AR handshake. A read is counted
@@ -277,9 +286,9 @@ its port and ID are both outstanding. The lend to a burst that holds R while
 counted. The count is printed on the error line of a read over its bound.
 
 A read that is not an urgent one-line read may also take until the
-completion of the previous read of its port and ID plus ``2n`` cycles, and a
-write until the previous B of its port plus ``2n``. The stalls subtracted
-in this case are only those after that completion.
+completion of the previous read of its port and ID plus ``2n + B_R + B_N``
+cycles, and a write until the previous B of its port plus ``2n``. The
+stalls subtracted in this case are only those after that completion.
 
 In ``urgent_rob_hold`` the model also holds the older reads of the port and
 ID of each urgent one-line read to the bound of that urgent read, counted

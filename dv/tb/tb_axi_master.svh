@@ -309,8 +309,8 @@ class tb_axi_master;
   // Bound terms are taken when the burst enters the port tables
   function void enter(tb_axi_txn txn, longint now);
     tb_axi_txn other;
-    int        longest[bit [7:0]];
     txn.t_entry = now;
+    model.note_entry(txn);
     foreach (read_queue[i]) begin
       other = read_queue[i];
       if (other == txn || other.t_entry < 0) continue;
@@ -320,14 +320,13 @@ class tb_axi_master;
         txn.beats_urgent += other.len;
         txn.urgent_uids.push_back(other.uid);
       end else begin
-        if (!longest.exists(other.id) || longest[other.id] < other.len) longest[other.id] = other.len;
+        txn.beats_normal += other.len;
         if (buffer_lent.exists(other.id)) begin
           txn.beats_urgent += other.len;
           txn.urgent_uids.push_back(other.uid);
         end
       end
     end
-    foreach (longest[id]) txn.beats_normal += longest[id];
     note_r_wait(txn, r_holder);
     note_r_wait(txn, r_paused);
   endfunction

@@ -82,6 +82,10 @@ class tb_axi_txn;
   // Older urgent and lent read lines of the channel ahead of an urgent read
   int                         lines_urgent;
 
+  // Lines of the other requests of the channel open at the entry, and L_N
+  int                         lines_open;
+  int                         lines_normal;
+
   // Completion bound the model applied, from entry, -1 until checked
   longint                     bound           = -1;
 

@@ -22,6 +22,8 @@ class tb_ref_model;
   // Class bounds, controller cycles
   int             age_read                         = 1024;
   int             age_write                        = 2048;
+  int             normal_buffer_lines              = 28;
+  int             normal_line_cycles               = 4;
   int             urgent_bound                     = 128;
   int             urgent_free_lines                = 3;
   int             urgent_line_cycles               = 4;
@@ -64,6 +66,7 @@ class tb_ref_model;
   longint         min_read_margin                  = 1 << 30;
   longint         read_margin_latency;
   longint         read_margin_bound;
+  string          read_margin_terms;
   int unsigned    urgent_reads;
   int unsigned    reads_checked;
   int unsigned    writes_checked;
@@ -101,6 +104,11 @@ class tb_ref_model;
 
   // Lend times by read and depth, valid for one urgent_lines_ahead scan
   longint         lend_found         [longint];
+
+  // Requests from their address handshake to their completion, and reads in
+  // the order of their entry until well after their completion
+  tb_axi_txn      open_requests      [int unsigned];
+  tb_axi_txn      entered_reads      [$];
 
   function new(tb_addr_map map);
     this.map = map;
@@ -208,6 +216,7 @@ class tb_ref_model;
     record(txn);
     note_request(txn);
     note_lend(txn);
+    note_open(txn);
     if (txn.decerr || txn.segments.size() == 0) return;
     note_line_reads(txn);
     where = map.decode(txn.segments[0].line);
@@ -574,6 +583,7 @@ class tb_ref_model;
 
     record(txn);
     note_request(txn);
+    note_open(txn);
     if (txn.decerr) return;
     foreach (txn.segments[s]) begin
       base    = newest(txn.segments[s].line);
@@ -612,12 +622,12 @@ class tb_ref_model;
 
   // A burst cannot finish before the response ahead of it (B of its port, R
   // of its port and ID). Its bound then runs from that completion with 2n
-  // cycles for its own lines. Stalls up to that completion are left out, as
-  // they are from the latency.
-  function longint queued_bound(tb_axi_txn txn, longint bound, longint start);
+  // cycles for its own lines, and for a read B_R and B_N as well. Stalls up
+  // to that completion are left out, as they are from the latency.
+  function longint queued_bound(tb_axi_txn txn, longint bound, longint start, longint extra = 0);
     longint behind;
     if (txn.t_prev < 0) return bound;
-    behind = txn.t_prev - start - (txn.stall_prev - txn.stall_mark) + 2 * txn.lines();
+    behind = txn.t_prev - start - (txn.stall_prev - txn.stall_mark) + 2 * txn.lines() + extra;
     if (behind > bound) hit("bound extended behind an earlier burst");
     return (behind > bound) ? behind : bound;
   endfunction
@@ -634,6 +644,7 @@ class tb_ref_model;
       tb_log::error($sformatf("B response %0d, expected %0d: %s", txn.bresp, expected, txn.text()));
     foreach (txn.versions[v]) txn.versions[v].b_cycle = txn.t_done;
     release_owner(txn);
+    open_requests.delete(txn.uid);
 
     refresh   = refresh_term(txn);
     update    = update_term(txn.t_wlast, txn.t_done);
@@ -657,6 +668,76 @@ class tb_ref_model;
     end
     writes_checked++;
     if (txn.decerr) hit("write decerr");
+  endfunction
+
+  // ===========================================================================
+  // Normal read load
+  // ===========================================================================
+
+  function void note_open(tb_axi_txn txn);
+    if (txn.decerr) return;
+    open_requests[txn.uid] = txn;
+    if (!txn.write) txn.lines_open = open_lines(txn);
+  endfunction
+
+  // Lines of the requests of every port from their address handshake to
+  // their completion, other than the given one. Requests dropped by a reset
+  // are forgotten here.
+  function int open_lines(tb_axi_txn txn);
+    int unsigned gone[$];
+    int          lines;
+    lines = 0;
+    foreach (open_requests[uid]) begin
+      if (open_requests[uid].dropped) gone.push_back(uid);
+      else if (open_requests[uid] != txn) lines += open_requests[uid].lines();
+    end
+    foreach (gone[i]) open_requests.delete(gone[i]);
+    return lines;
+  endfunction
+
+  // The master enters a read in the cycle before its entry, or in its entry
+  // cycle after a wait for admission. A read that completed before the
+  // limits admitted it is entered late, and it keeps the count of its AR.
+  function void note_entry(tb_axi_txn txn);
+    longint now = longint'(tb_log::cycle);
+    int     at;
+    if (txn.decerr) return;
+    if (txn.t_entry >= now) txn.lines_open = open_lines(txn);
+
+    while (entered_reads.size() > 0 && (entered_reads[0].dropped ||
+           entered_reads[0].t_done >= 0 && now - entered_reads[0].t_done > 100_000))
+      void'(entered_reads.pop_front());
+    at = entered_reads.size();
+    while (at > 0 && entered_reads[at-1].t_entry > txn.t_entry) at--;
+    entered_reads.insert(at, txn);
+  endfunction
+
+  // L_N: the lines open at the entry, and those of the reads of every port
+  // that entered later and were urgent or lent before the read completed.
+  // A read that entered in the same cycle may be counted twice, which can
+  // only widen the bound.
+  function int normal_lines(tb_axi_txn txn);
+    tb_axi_txn other;
+    longint    lent;
+    int        lines;
+    int        urgent;
+    lines  = txn.lines_open;
+    urgent = 0;
+    foreach (port_urgent[p]) urgent += port_urgent[p];
+    if (urgent == 0) return lines;
+
+    lend_found.delete();
+    for (int i = entered_reads.size() - 1; i >= 0; i--) begin
+      other = entered_reads[i];
+      if (other.t_entry < txn.t_entry) break;
+      if (other == txn || other.dropped || other.t_entry >= txn.t_done) continue;
+      lent = other.t_lent;
+      if (lent < 0 || lent >= txn.t_done) lent = lend_time(other, 0);
+      if (lent < 0 || lent >= txn.t_done) continue;
+      lines += other.lines();
+      hit("normal read bound counts a later urgent or lent read");
+    end
+    return lines;
   endfunction
 
   // ===========================================================================
@@ -773,9 +854,12 @@ class tb_ref_model;
     longint refresh;
     longint update;
     longint regulator;
+    longint own;
+    string  limit;
     int     beats_r;
     bit     urgent_line;
 
+    open_requests.delete(txn.uid);
     if (txn.decerr) begin
       foreach (txn.rresp[beat]) begin
         if (txn.rresp[beat] != 2'b11 || txn.rdata[beat] != '0)
@@ -807,14 +891,19 @@ class tb_ref_model;
         urgent_promoted_lines += promoted_lines;
       end
     end else begin
-      bound = ((txn.lines() + 27) / 28) * (age_read + 1024) + 2 * txn.lines() +
-          txn.beats_r_burst + txn.beats_normal;
+      txn.lines_normal = normal_lines(txn);
+      if (txn.lines_normal != txn.lines_open) hit("normal read bound extended by urgent load");
+      bound = ((txn.lines() + normal_buffer_lines - 1) / normal_buffer_lines) * (age_read + 1024) +
+          2 * txn.lines() + txn.beats_r_burst + txn.beats_normal +
+          normal_line_cycles * txn.lines_normal;
     end
     refresh   = refresh_term(txn);
     regulator = regulator_term(txn);
     update    = urgent_line ? 0 : update_term(txn.t_addr, txn.t_done);
     bound += refresh + regulator + update;
-    if (!urgent_line) bound = queued_bound(txn, bound, txn.t_entry);
+    own = bound;
+    if (!urgent_line)
+      bound = queued_bound(txn, bound, txn.t_entry, txn.beats_r_burst + txn.beats_normal);
     txn.bound = bound;
     if (urgent_line && older_checked) check_older_reads(txn, bound);
     if (counted > bound) begin
@@ -833,6 +922,9 @@ class tb_ref_model;
                txn.t_addr, txn.t_entry, txn.t_done, txn.lines(), txn.beats_r_burst,
                txn.beats_normal, refresh, update, regulator, txn.t_prev,
                txn.stall_done - txn.stall_mark);
+      if (!urgent_line)
+        $display("       L_N %0d, %0d of them open at the entry, own bound %0d", txn.lines_normal,
+                 txn.lines_open, own);
       if (urgent_line)
         $display("       B_old %0d, B_U %0d + %0d lent, B_R %0d, L_U %0d", txn.beats_old,
                  txn.beats_urgent, txn.beats_lent, beats_r, txn.lines_urgent);
@@ -846,6 +938,20 @@ class tb_ref_model;
       min_read_margin     = bound - counted;
       read_margin_latency = counted;
       read_margin_bound   = bound;
+      limit               = (bound > own) ? "behind an older read of its ID" : "own bound";
+      read_margin_terms   = $sformatf(
+          "%0d lines, B_R %0d, B_N %0d, L_N %0d (%0d open at the entry), REF %0d, update %0d, regulator %0d, own bound %0d, %s",
+          txn.lines(),
+          txn.beats_r_burst,
+          txn.beats_normal,
+          txn.lines_normal,
+          txn.lines_open,
+          refresh,
+          update,
+          regulator,
+          own,
+          limit
+      );
     end
     if (urgent_line) begin
       if (bound > max_urgent_bound) max_urgent_bound = bound;

@@ -32,6 +32,10 @@ function automatic void finish_test();
            model.writes_checked, model.beats_checked);
   $display("RESULT max read latency %0d, max write latency %0d cycles", model.max_read_latency,
            model.max_write_latency);
+  if (model.read_margin_terms != "")
+    $display("RESULT least normal read margin %0d cycles, %0d against a bound of %0d: %s",
+             model.min_read_margin, model.read_margin_latency, model.read_margin_bound,
+             model.read_margin_terms);
   if (model.urgent_reads != 0)
     $display(
         "RESULT max urgent read latency %0d cycles over %0d reads",
