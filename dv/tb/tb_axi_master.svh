@@ -256,8 +256,8 @@ class tb_axi_master;
   // Bound terms are taken when the burst enters the port tables
   function void enter(tb_axi_txn txn, longint now);
     tb_axi_txn other;
-    int        longest[bit [7:0]];
     txn.t_entry = now;
+    model.note_entry(txn);
     foreach (read_queue[i]) begin
       other = read_queue[i];
       if (other == txn || other.t_entry < 0) continue;
@@ -265,11 +265,10 @@ class tb_axi_master;
         txn.beats_old += other.len;
       end else if (id_urgent(other.id)) begin
         txn.beats_urgent += other.len;
-      end else if (!longest.exists(other.id) || longest[other.id] < other.len) begin
-        longest[other.id] = other.len;
+      end else begin
+        txn.beats_normal += other.len;
       end
     end
-    foreach (longest[id]) txn.beats_normal += longest[id];
     note_r_wait(txn, r_holder);
     note_r_wait(txn, r_paused);
   endfunction
