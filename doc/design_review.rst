@@ -333,8 +333,8 @@ testbench built at reduced sizes.
        that has used its whole aging allowance
      - High
      - Normal IDs are picked for R oldest first, by an age matrix over the
-       burst entries. The normal bound adds B_N, one burst of every other
-       older normal ID
+       burst entries. The normal bound adds B_N, every older outstanding
+       burst of another normal ID
      - ``rand_ids``
    * - I6
      - Back-to-back 64-byte reads of one ID leave two idle R cycles after
