@@ -150,6 +150,14 @@ The master checks the slave side of the protocol as follows:
   when a further such burst ends at the same boundary.
 * B responses arrive in AW order with the ID of the burst, never before the
   last W beat.
+* ARREADY is high in every cycle in which AR is valid, from the first cycle
+  with ARREADY high after reset, unless an earlier read of the port still
+  waits for the read limits (section 3.4). A read that fits at its handshake
+  enters in the next cycle, and ARREADY must be high from that cycle. A read
+  that waits enters in the cycle in which the master sees the last beat that
+  makes room for it, and ARREADY must be high from that cycle. Each refusal
+  beyond that point is reported with its length, the in-use counts and the
+  refused AR.
 
 A reset drops every queued and outstanding burst without a response.
 
@@ -235,7 +243,35 @@ applies the limits of section 2.2 of the specification to the reads it sees
 outstanding, and it sees a read outstanding until its last R beat, while the
 design frees the entries when that beat enters its two-beat R output
 register. A waiting read is therefore taken to enter up to two cycles late
-when RREADY is high. Cycles from its entry in which the master held RREADY low are subtracted from
+when RREADY is high.
+
+The limits are taken in their tightest reading, so that the master never
+admits a read that the design may still hold. A read takes the urgent limits
+only when it is urgent itself, and every ID with an outstanding read that is
+not urgent itself counts as a normal ID, whatever the lends. Reorder-buffer
+lines do not hold a read at the port, because section 2.2 names only the
+burst and ID limits for the admission wait. The limits per port are listed
+in the table below. The reduced sizes are those of ``TB_SIZES=small``
+(Oropendola-DMC Microarchitecture, section 2.1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Product sizes
+     - Reduced sizes
+   * - Outstanding bursts, normal read
+     - 28
+     - 12
+   * - Outstanding bursts, urgent read
+     - 32
+     - 16
+   * - Outstanding IDs and normal IDs, normal read
+     - 7
+     - 7
+   * - Outstanding IDs, urgent read
+     - 8
+     - 8 Cycles from its entry in which the master held RREADY low are subtracted from
 a read, whether or not a beat was waiting, and cycles in which it held BREADY
 low with a response waiting are subtracted from a write. Each REF seen on the
 DFI to a rank of the request after the address handshake (the last W beat
@@ -3492,6 +3528,29 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
        once a port is part-way through a burst with three read IDs open
      - One alert recovery as in ``alert_basic``, every read returns once
        with correct data in per-ID order
+   * - ``admit_at_limit``
+     - Port 1 only, RREADY low. One-line reads fill the normal burst
+       limit, then the normal ID limit (seven normal IDs and an eighth held
+       by an urgent read) and then the urgent burst limit, and one more
+       read beyond the limit follows each time. RREADY rises 300 cycles
+       later
+     - The read beyond each limit is accepted, and the AR check of section
+       2.1
+   * - ``admit_lend_pairs``
+     - Port 1 only, RREADY always high. In each of 12 rounds (``+ROUNDS``)
+       a 64-line normal read of ID 0 at the start of a page, then 40 pairs
+       of a one-line normal read and a one-line AxQOS 15 read of IDs 1 to 6
+       in turn, each AR as soon as ARREADY allows
+     - AR check of section 2.1. In some round at least as many one-line
+       reads as the normal burst limit complete before the 64-line read.
+       The refusals beyond the limits and the longest are printed
+   * - ``admit_rand``
+     - Port 1 keeps 48 reads open over eight IDs: 6% normal reads of 16 to
+       64 lines, 54% normal reads of one or two lines and 40% one-line
+       urgent reads, RREADY high 90% to 100% of cycles. Ports 0, 2 and 3
+       run random bursts of section 4 with 8 open. 40,000 cycles
+       (``+CYCLES``). Meant for ``TB_SIZES=small`` as well
+     - AR check of section 2.1. At least one read waited for the limits
 
 15.2 Cover points
 -----------------
@@ -3538,10 +3597,12 @@ the table below.
      - Pass
      - Both reads at most 195 cycles from the entry of the urgent read
    * - ``rand_ids`` seeds 1 and 2
-     - Pass
+     - Fail (seed 1), pass (seed 2)
      - 1091 and 1111 reads returned ahead of an older read of another ID.
        Urgent read at most 341 cycles over 69 reads (seed 1) and 301 cycles
-       over 87 reads (seed 2), each within its bound with ``L_U``
+       over 87 reads (seed 2), each within its bound with ``L_U``. Seed 1
+       fails the AR check on port 3, ARREADY low for 57 cycles with 15
+       bursts in use and no read waiting
    * - ``urgent_bound_qos``
      - Pass
      - Urgent read at most 82 cycles over 2,440 reads, largest bound 232
@@ -3568,6 +3629,17 @@ the table below.
    * - ``alert_mid_ids`` seed 3
      - Pass
      - Urgent read at most 68 cycles over 7 reads
+   * - ``admit_at_limit``
+     - Pass
+     - The read beyond each of the three limits accepted, no refusal beyond
+       the limits
+   * - ``admit_lend_pairs``
+     - Fail
+     - 42 refusals beyond the limits, longest 156 cycles. Up to 62 one-line
+       reads completed before the 64-line read of their round
+   * - ``admit_rand`` seeds 1 and 2
+     - Fail
+     - 238 and 265 refusals beyond the limits, longest 304 and 612 cycles
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In
@@ -3577,6 +3649,14 @@ another port, and completed only when that read aged (read 1705, 946 cycles
 after its entry against 166 from the entry of the urgent read).
 ``alert_mid_ids`` seed 3 was not traced, so its failure is not shown to have
 the same cause.
+
+Over the list without the ``admit_*`` runs, the AR check of section 2.1
+failed on the current RTL only in ``rand_ids`` seed 1 and in
+``read_bound_urgent`` seed 2 (251 cycles with 15 bursts in use), a known
+issue for its bound. Both have urgent reads by AxQOS on the refusing port.
+The refusal of ``rand_ids`` seed 1 was traced. The read accepted before the
+refused AR found 15 bursts in use and its ID already a normal ID, so it
+fitted both limits.
 
 The urgent load term was shown to fire once, in a copy of the testbench
 that subtracts it instead of adding it. ``rand_ids`` seed 1 then reported

@@ -34,6 +34,21 @@ class tb_axi_master;
   int               rob_lines          = 32;
   longint           buffer_lent   [bit [7:0]];
 
+  // Read limits of the port, urgent and normal class
+  int               urgent_bursts      = 32;
+  int               normal_bursts      = 28;
+  int               urgent_ids         = 8;
+  int               normal_ids         = 7;
+
+  // AR refused while no read waits for the limits
+  bit               ar_live;
+  longint           ar_due;
+  longint           ar_late_first      = -1;
+  longint           ar_late_last;
+  string            ar_late_state;
+  longint           ar_late_max;
+  int               ar_late_count;
+
   // Driven values
   bit               ar_valid;
   bit               aw_valid;
@@ -206,6 +221,7 @@ class tb_axi_master;
   // because a stopped controller never takes them and AXI forbids a VALID to
   // fall before its handshake. Reset releases the master.
   function void abandon();
+    end_ar_late();
     drop_all();
     frozen = 1'b1;
   endfunction
@@ -282,9 +298,59 @@ class tb_axi_master;
       held[read_queue[i].id] = 1'b1;
       if (!read_queue[i].urgent) normal[read_queue[i].id] = 1'b1;
     end
-    if (txn.urgent) return bursts < 32 && (held.exists(txn.id) || held.num() < 8);
-    return bursts < 28 && (held.exists(txn.id) || held.num() < 7) &&
-        (normal.exists(txn.id) || normal.num() < 7);
+    if (txn.urgent)
+      return bursts < urgent_bursts && (held.exists(txn.id) || held.num() < urgent_ids);
+    return bursts < normal_bursts && (held.exists(txn.id) || held.num() < normal_ids) &&
+        (normal.exists(txn.id) || normal.num() < normal_ids);
+  endfunction
+
+  function string read_use();
+    int bursts;
+    bit held   [bit [7:0]];
+    bit normal [bit [7:0]];
+    bursts = 0;
+    foreach (read_queue[i]) begin
+      if (read_queue[i].t_entry < 0) continue;
+      bursts++;
+      held[read_queue[i].id] = 1'b1;
+      if (!read_queue[i].urgent) normal[read_queue[i].id] = 1'b1;
+    end
+    return $sformatf("%0d bursts, %0d IDs, %0d normal IDs in use", bursts, held.num(),
+                     normal.num());
+  endfunction
+
+  // A refusal ends at the handshake, or when AR falls or a read waits again
+  function void end_ar_late();
+    longint length;
+    if (ar_late_first < 0) return;
+    length = ar_late_last - ar_late_first + 1;
+    if (length > ar_late_max) ar_late_max = length;
+    ar_late_count++;
+    tb_log::error($sformatf(
+                  "port %0d: ARREADY low for %0d cycles from cycle %0d with no read waiting for the read limits (%s)",
+                  port,
+                  length,
+                  ar_late_first,
+                  ar_late_state
+                  ));
+    ar_late_first = -1;
+  endfunction
+
+  // ARREADY may be low only while a read waits for the limits. The design
+  // frees a burst before its last beat is seen on R, so the counts here are
+  // never below those of the design and the check is never early.
+  function void check_ar_ready(bit offered, bit ready, longint now);
+    bit late;
+    late = ar_live && offered && !ready && admit_queue.size() == 0 && now >= ar_due;
+    if (!late) begin
+      end_ar_late();
+      return;
+    end
+    if (ar_late_first < 0) begin
+      ar_late_first = now;
+      ar_late_state = {read_use(), ", AR ", ar_queue[0].text()};
+    end
+    ar_late_last = now;
   endfunction
 
   function void note_r_wait(tb_axi_txn txn, tb_axi_txn other);
@@ -406,6 +472,7 @@ class tb_axi_master;
       waiting = admit_queue.find_first_index (item) with (item == txn);
       if (waiting.size() != 0) admit_queue.delete(waiting[0]);
       enter(txn, txn.t_addr + 1);
+      ar_due = now;
       model.hit("read completed before the limits admitted it");
     end
     model.on_read_done(txn, now - txn.t_addr - (r_stalls - txn.stall_mark));
@@ -415,6 +482,7 @@ class tb_axi_master;
       admitted            = admit_queue.pop_front();
       admitted.stall_mark = r_stalls;
       enter(admitted, now);
+      ar_due = now;
     end
   endfunction
 
@@ -424,15 +492,21 @@ class tb_axi_master;
     tb_axi_txn    txn;
     int           index;
     int           beat;
+    bit           ar_offered;
 
     rsp = vif.rsp;
     now = longint'(tb_log::cycle);
 
     if (!vif.rst_ni) begin
       check_quiet(rsp, "in reset");
-      if (!in_reset) drop_all();
+      if (!in_reset) begin
+        end_ar_late();
+        drop_all();
+      end
       in_reset = 1'b1;
       frozen   = 1'b0;
+      ar_live  = 1'b0;
+      ar_due   = 0;
       return;
     end
     if (frozen) return;
@@ -442,6 +516,7 @@ class tb_axi_master;
       check_quiet(rsp, "in the cycle after reset");
     end
     if (first_ready < 0 && (rsp.ar_ready || rsp.aw_ready || rsp.w_ready)) first_ready = now;
+    ar_offered = ar_valid;
 
     // Stable responses while stalled
     if (r_waiting && (!rsp.r_valid || rsp.r != last_rsp.r))
@@ -462,6 +537,7 @@ class tb_axi_master;
       txn.ref_running = model.refresh_running(txn, now);
       if (admit_queue.size() == 0 && admits(txn)) begin
         enter(txn, now + 1);
+        ar_due = now + 1;
       end else begin
         admit_queue.push_back(txn);
         model.hit("read waited for admission");
@@ -576,6 +652,8 @@ class tb_axi_master;
     b_waiting = rsp.b_valid && !b_ready;
     if (b_waiting) b_stalls++;
 
+    check_ar_ready(ar_offered, rsp.ar_ready, now);
+    if (rsp.ar_ready) ar_live = 1'b1;
     last_rsp = rsp;
   endfunction
 endclass

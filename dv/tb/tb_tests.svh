@@ -25,6 +25,7 @@ function automatic void finish_test();
                     master[p].writes_open
                     ));
   end
+  foreach (master[p]) master[p].end_ar_late();
   model_errors = u_phy.error_count();
   if (model_errors != 0) tb_log::error($sformatf("%0d device or PHY model errors", model_errors));
 
@@ -451,6 +452,7 @@ endtask
 `include "tb_tests_update.svh"
 `include "tb_tests_bound_mix.svh"
 `include "tb_tests_aged_grant.svh"
+`include "tb_tests_admit.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -610,6 +612,9 @@ task automatic run_test(string name);
     "bound_mix_backlog":      test_bound_mix_backlog(1'b0);
     "bound_mix_backlog_2r":   test_bound_mix_backlog(1'b1);
     "bound_mix_writes":       test_bound_mix_writes();
+    "admit_at_limit":         test_admit_at_limit();
+    "admit_lend_pairs":       test_admit_lend_pairs();
+    "admit_rand":             test_admit_rand();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -81,6 +81,9 @@ module tb_top;
   localparam int unsigned ReadBursts = PortBursts;
 `endif
 
+  // Burst entries kept for urgent reads at every size
+  localparam int unsigned UrgentBursts = 4;
+
   opd_top #(
       .RdqEntries(RdqEntries),
       .WrqEntries(WrqEntries),
@@ -292,7 +295,11 @@ module tb_top;
     traffic       = new(64'(seed) * 64'd104729 + 64'd3, model);
     apb           = new(apb_vif);
     foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
-    foreach (master[p]) master[p].rob_lines = RobEntries;
+    foreach (master[p]) begin
+      master[p].rob_lines     = RobEntries;
+      master[p].urgent_bursts = ReadBursts;
+      master[p].normal_bursts = ReadBursts - UrgentBursts;
+    end
     tb_ecc::init();
     env_ready = 1'b1;
 
