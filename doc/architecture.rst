@@ -89,8 +89,9 @@ copies of the units share (section 4.8).
      - AR input register, address range check, line count and wrap of the
        burst
    * - ``opd_axi_rd_split``
-     - ``opd_burst_fifo`` (``u_normal``)
-     - Normal split FIFO, with its head in a register and a one-hot copy
+     - ``opd_burst_list`` (``u_normal``)
+     - Normal split order, a doubly linked list with its head in a register
+       and a one-hot copy
    * - ``opd_rob``
      - ``opd_rob_out`` (``u_out``)
      - Landing stage of RAM beats, bypass beats, R output register and skid
@@ -509,18 +510,17 @@ burst). The registers below hold the state that this offer reads.
      - One-hot copy of ``urgent_cur``
    * - ``head_q``, ``head_hot_q``
      - ``opd_axi_rd_split``
-     - Head of the normal split FIFO, encoded and one-hot
+     - Head of the normal split list, encoded and one-hot
 
 The starved flag of section 7.3 (``r_starved``) is an AND-OR of
-``cur_hot_q``, ``empty_q`` and ``split_done``. The head of the normal FIFO is
-held in front of the 32-entry FIFO. It is loaded from the FIFO when it pops,
-or directly from a new normal burst when the FIFO behind it is empty, so it
-always shows the entry that the FIFO would show.
+``cur_hot_q``, ``empty_q`` and ``split_done``. The head of the normal split
+list is loaded with the next link of the burst that leaves the head, or with
+a new normal burst when the list is empty.
 
 **First line of an idle port.** A line formed from the input register in T1
 would reach the arbiter in T2. The first line of a burst is therefore loaded
 into the offer register in its AR cycle when the split is idle, which means
-that the input register is empty, no cursor or FIFO entry is left, no ID has
+that the input register is empty, no cursor or list entry is left, no ID has
 lines left to split, and no burst leaves R or is lent a class in that cycle.
 The tables then keep their state for one cycle, so the admission that the
 split makes in T1 can be made in T0 on the AR channel. The port compares the
@@ -2739,6 +2739,9 @@ a priority encoder. The fields of an entry are given below.
    * - ``split_done``
      - 1
      - Every line has a ROB slot
+   * - ``list_next``, ``list_prev``
+     - 5, 5
+     - Neighbours in the normal split list (section 7.3)
    * - ``first_slot``, ``last_slot``
      - 5, 5
      - First slot to send on R, last slot allocated
@@ -2770,15 +2773,14 @@ no slot. It finishes its split at once and is complete for R.
 7.3 Line split
 --------------
 
-The split keeps two cursors. ``normal_cur`` is the head of a 32-entry FIFO
-that holds the normal bursts in entry order, and ``urgent_cur`` is a burst
-index with a valid bit. A cursor stays on its burst until every line of it
-has a slot, so at most one normal burst and one urgent burst are partly
-split at a time. ``normal_cur`` splits its burst only while that burst is the
-``split_head`` of its ID and not on ``urgent_cur``. A burst at the FIFO head
-that is already split is popped without a line. A free ``urgent_cur`` takes
-the ``split_head`` of an urgent ID, lowest entry first, unless that burst is
-at the FIFO head. A cursor that finishes a burst of an urgent ID follows
+The split keeps two cursors. ``normal_cur`` is the head of the normal split
+list, which holds the normal bursts with lines left to split in entry order,
+and ``urgent_cur`` is a burst index with a valid bit. A cursor stays on its
+burst until every line of it has a slot, so at most one normal burst and one
+urgent burst are partly split at a time. ``normal_cur`` splits its burst only
+while that burst is the ``split_head`` of its ID and not on ``urgent_cur``. A
+free ``urgent_cur`` takes the ``split_head`` of an urgent ID, lowest entry
+first, unless that burst is at the list head. A cursor that finishes a burst of an urgent ID follows
 ``next`` in the following cycle without the pick, so a stream of bursts of
 one urgent ID keeps one line per cycle. When ``normal_cur`` holds a burst
 whose ID becomes urgent, that burst stays on ``normal_cur`` and its lines are
@@ -2786,10 +2788,23 @@ offered as urgent. A burst on ``urgent_cur`` keeps the urgent class until its
 split ends, also when its ID stops being urgent, because two partly split
 bursts in the normal share could each wait for the other's slots.
 
+The normal split list is doubly linked through the ``list_next`` and
+``list_prev`` fields of the burst entries, with the head and tail in
+registers. A normal burst is appended as it enters the tables with lines
+left to split. It leaves the list in the cycle its last line is granted,
+from the head when ``normal_cur`` split it, or from its place in the list
+when ``urgent_cur`` split it because its ID was urgent or lent the class. No
+free burst entry is therefore on the list, and an entry is free for a new
+burst of either class from the cycle after its burst leaves R. The unlink
+needs no search, because the links of the two neighbours are read from the
+links of the leaving burst. At most one burst enters and one leaves the list
+per cycle.
+
 In an idle port, with both cursors free and no line offered, the burst in
 the input register is offered in T1 as it enters the tables, so the idle
-issue timing of section 3.1 is kept. A DECERR burst has no line. It is
-marked split at entry and passes its cursor in one cycle.
+issue timing of section 3.1 is kept. A DECERR burst has no line and never
+enters the normal split list. It is marked split at entry, and as the
+``split_head`` of its ID it is passed in the next cycle.
 
 The port offers the line of ``urgent_cur`` first, then the line of the
 cursor whose burst holds R, then the line of ``normal_cur``. The offer may

@@ -130,7 +130,6 @@ module opd_axi_rd_split
 
   // Burst entries
   logic           [   Bursts-1:0]                b_valid_q;
-  logic           [   Bursts-1:0]                b_queued_q;
   logic           [   Bursts-1:0][  PortIdW-1:0] b_tid_q;
   logic           [   Bursts-1:0][BurstIdxW-1:0] b_next_q;
   logic           [   Bursts-1:0]                b_has_next_q;
@@ -214,14 +213,12 @@ module opd_axi_rd_split
     assign normal_busy[e] = (normal_cnt_q[e] != '0);
   end
 
-  // A normal burst does not take an entry still named by the normal split
-  // FIFO, so each entry has at most one FIFO entry and a stale one names a
-  // free entry or an urgent burst
+  // A free entry is never on the split list, so either class can take it
   always_comb begin
     burst_free_any = 1'b0;
     burst_free_idx = '0;
     for (int b = Bursts - 1; b >= 0; b--) begin
-      if (!b_valid_q[b] && (in_urgent || !b_queued_q[b])) begin
+      if (!b_valid_q[b]) begin
         burst_free_any = 1'b1;
         burst_free_idx = BurstIdxW'(b);
       end
@@ -253,11 +250,10 @@ module opd_axi_rd_split
   // ===========================================================================
 
   logic                 fifo_empty;
-  logic                 fifo_full;
   logic                 fifo_push;
   logic                 fifo_pop;
+  logic                 fifo_unlink;
   logic [BurstIdxW-1:0] fifo_head;
-  logic                 fifo_live;
   logic                 ucur_valid_q;
   logic [BurstIdxW-1:0] ucur_q;
   logic [   Bursts-1:0] ucur_hot_q;
@@ -268,23 +264,23 @@ module opd_axi_rd_split
   logic                 ucur_live;
   logic                 ncur_live;
   logic                 ucur_skip;
-  logic                 ncur_skip;
 
-  // The head of the normal FIFO is registered with a one-hot copy
+  // The head of the normal list is registered with a one-hot copy
   logic [   Bursts-1:0] head_hot_q;
 
-  opd_burst_fifo #(
+  opd_burst_list #(
       .Bursts(Bursts)
   ) u_normal (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .push_i    (fifo_push),
-      .data_i    (new_burst),
-      .full_o    (fifo_full),
-      .pop_i     (fifo_pop),
-      .empty_o   (fifo_empty),
-      .head_o    (fifo_head),
-      .head_hot_o(head_hot_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (fifo_push),
+      .push_burst_i  (new_burst),
+      .pop_i         (fifo_pop),
+      .unlink_i      (fifo_unlink),
+      .unlink_burst_i(ucur_q),
+      .empty_o       (fifo_empty),
+      .head_o        (fifo_head),
+      .head_hot_o    (head_hot_q)
   );
 
   // Cursor fields by one-hot select
@@ -324,8 +320,6 @@ module opd_axi_rd_split
   // ID, so marking every split head is the same as looking up the head of
   // the burst's ID.
   logic [Bursts-1:0] split_head_vec;
-  logic [Bursts-1:0] queued_live_vec;
-  logic [Bursts-1:0] split_ready_vec;
   logic [Bursts-1:0] b_id_urgent;
 
   always_comb begin
@@ -341,24 +335,16 @@ module opd_axi_rd_split
     assign b_id_urgent[b] = id_urgent[b_tid_q[b]];
   end
 
-  assign queued_live_vec = b_valid_q & ~b_urgent_q;
-  assign split_ready_vec = queued_live_vec & ~b_split_done_q & split_head_vec;
-
-  // The FIFO head is split only as the oldest unsplit burst of its ID
-  // A FIFO entry goes stale when its burst was split by the urgent cursor and
-  // left R before the entry reached the head
-  assign fifo_live = !fifo_empty && ((queued_live_vec & head_hot_q) != '0);
-
-  assign ncur_live = !fifo_empty && ((split_ready_vec & head_hot_q) != '0) &&
+  // The list head is split only as the oldest unsplit burst of its ID
+  assign ncur_live = !fifo_empty && ((split_head_vec & head_hot_q) != '0) &&
                      !(ucur_valid_q && ((ucur_hot_q & head_hot_q) != '0));
-  assign ncur_skip = !fifo_empty && (!fifo_live || ((b_split_done_q & head_hot_q) != '0));
 
   // Urgent ID to split, lowest entry first
   always_comb begin
     upick_any = 1'b0;
     upick_idx = '0;
     for (int e = PortIds - 1; e >= 0; e--) begin
-      if (id_urgent[e] && split_any_q[e] && !(fifo_live && (split_head_q[e] == fifo_head))) begin
+      if (id_urgent[e] && split_any_q[e] && !(!fifo_empty && (split_head_q[e] == fifo_head))) begin
         upick_any = 1'b1;
         upick_idx = PortIdW'(e);
       end
@@ -540,7 +526,6 @@ module opd_axi_rd_split
   logic fresh_grant;
   logic fresh_done;
   logic u_finish;
-  logic n_finish;
   logic u_advance;
   logic n_advance;
   logic u_follow;
@@ -550,16 +535,18 @@ module opd_axi_rd_split
 
   // A finished burst moves the split head of its ID on
   assign u_finish = (grant && from_u && last_line) || ucur_skip;
-  assign n_finish = (grant && from_n && last_line) || ncur_skip;
   assign u_advance = (grant && from_u && last_line) ||
                      (ucur_skip && split_any_q[ucur_tid] && (split_head_q[ucur_tid] == ucur_q));
-  assign n_advance = (grant && from_n && last_line) ||
-                     (ncur_skip && fifo_live && split_any_q[ncur_tid] &&
-                      (split_head_q[ncur_tid] == fifo_head));
+  assign n_advance = grant && from_n && last_line;
   assign u_follow = u_finish && b_has_next_q[ucur_q] && id_urgent[ucur_tid];
 
-  assign fifo_push = take && !in_urgent && !(fresh_grant && last_line);
-  assign fifo_pop = n_finish;
+  // The normal list holds exactly the normal bursts with lines left to split.
+  // A burst leaves it when its last line is granted, from the head or, when
+  // the urgent cursor split it, from wherever it stands, so its entry is free
+  // for reuse once the burst leaves R.
+  assign fifo_push = take && !in_urgent && !fresh_done;
+  assign fifo_pop = n_advance;
+  assign fifo_unlink = grant && from_u && last_line && ((b_urgent_q & ucur_hot_q) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -642,17 +629,17 @@ module opd_axi_rd_split
           lent_q[e] <= 1'b1;
         end
 
-        // Split head. A DECERR burst can leave R while it is still the split
-        // head of its ID, so that moves the head on as well.
+        // Split head. A DECERR burst is on no list, so as split head it is
+        // passed in the next cycle, also when it leaves R in that cycle.
         head_moves = 1'b0;
-        head_from  = r_done_burst_i;
+        head_from  = split_head_q[e];
         if (u_advance && (ucur_tid == PortIdW'(e))) begin
           head_moves = 1'b1;
           head_from  = ucur_q;
         end else if (n_advance && (ncur_tid == PortIdW'(e))) begin
           head_moves = 1'b1;
           head_from  = fifo_head;
-        end else if (done_here && split_any_q[e] && (split_head_q[e] == r_done_burst_i)) begin
+        end else if (split_any_q[e] && b_split_done_q[split_head_q[e]]) begin
           head_moves = 1'b1;
         end
         if (head_moves) begin
@@ -692,7 +679,6 @@ module opd_axi_rd_split
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q      <= '0;
-      b_queued_q     <= '0;
       b_tid_q        <= '0;
       b_next_q       <= '0;
       b_has_next_q   <= '0;
@@ -730,10 +716,6 @@ module opd_axi_rd_split
         b_valid_q[r_done_burst_i] <= 1'b0;
       end
 
-      if (fifo_pop) begin
-        b_queued_q[fifo_head] <= 1'b0;
-      end
-
       // New burst, linked behind the youngest burst of its ID
       if (take) begin
         if (hit) begin
@@ -741,8 +723,6 @@ module opd_axi_rd_split
           b_has_next_q[tail_q[hit_idx]] <= 1'b1;
         end
         b_valid_q[new_burst] <= 1'b1;
-        b_queued_q[new_burst]     <= fifo_push || (b_queued_q[new_burst] &&
-                                                  !(fifo_pop && (fifo_head == new_burst)));
         b_tid_q[new_burst] <= new_tid;
         b_has_next_q[new_burst] <= 1'b0;
         b_urgent_q[new_burst] <= in_urgent;
@@ -847,7 +827,7 @@ module opd_axi_rd_split
   end
 
   assign ar_hit = (ar_hit_vec != '0);
-  assign ar_burst_free = ar_urgent ? (b_valid_q != '1) : ((b_valid_q | b_queued_q) != '1);
+  assign ar_burst_free = (b_valid_q != '1);
   assign ar_burst_ok = ar_burst_free &&
                        (ar_urgent || (bursts_q < BurstCntW'(Bursts - UrgentBurstRsv)));
 
@@ -948,12 +928,16 @@ module opd_axi_rd_split
       b_valid_q
   )) == bursts_q);
 
-  // Each burst entry has at most one entry in the normal split FIFO
-  a_fifo_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !b_queued_q[new_burst]);
+  // The normal list head is a normal burst with lines left to split, and a
+  // burst leaves the list by its last line
+  a_list_head_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fifo_empty |-> b_valid_q[fifo_head] && !b_urgent_q[fifo_head] &&
+                    !b_split_done_q[fifo_head]);
 
-  a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !fifo_full || fifo_pop);
+  a_list_split_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant && !from_fresh && last_line && !b_urgent_q[offer_burst] |-> fifo_pop || fifo_unlink);
 
   a_normal_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

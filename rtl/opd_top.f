@@ -6,7 +6,7 @@ rtl/opd_age_matrix.sv
 rtl/opd_age_pick.sv
 rtl/opd_axi_beat_step.sv
 rtl/opd_axi_port.sv
-rtl/opd_burst_fifo.sv
+rtl/opd_burst_list.sv
 rtl/opd_axi_rd_in.sv
 rtl/opd_axi_rd_split.sv
 rtl/opd_axi_wr_split.sv
