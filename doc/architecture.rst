@@ -137,7 +137,7 @@ The parameters are listed in the table below.
      - Write queue entries and WDB words
    * - ``RobEntries``
      - 32
-     - 5
+     - 4
      - ROB line slots of each port
    * - ``ReadBursts``
      - 32
@@ -149,8 +149,10 @@ The parameters are listed in the table below.
      - Ranks whose candidate groups and page timers are built (unit-level
        only, used for layout)
 
-The smallest values are one above the urgent reserves of eight read queue
-entries, four ROB slots and four read bursts. Only the defaults and the
+The smallest values of ``RdqEntries`` and ``ReadBursts`` are one above the
+urgent reserves of eight read queue entries and four read bursts. The ROB
+keeps ``RobUrgentRsv`` / ``RobDepth`` of its slots (half) for urgent lines
+at any size and needs two of them, so its smallest size is 4. Only the defaults and the
 reduced set of the testbench (16 for each parameter) are simulated. Random
 tests stopped at the reduced set with reads outstanding until the ROB start
 threshold was made to follow ``RobEntries`` (section 7.4). The scheduler,
@@ -159,7 +161,7 @@ ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
 At a reduced size the normal read limits of a port are the sizes less the
-urgent reserves, with 7 normal IDs (12 bursts and 12 ROB lines per port and 8
+urgent reserves, with 7 normal IDs (12 bursts and 8 ROB lines per port and 8
 read queue entries in the testbench set), and the completion bounds and
 acceptance targets of the Oropendola-DMC Interface Specification are those
 of the default sizes.
@@ -2642,8 +2644,9 @@ section 2.1.
      - 32
      - ROB line slots per port
    * - ``RobUrgentRsv``
-     - 4
-     - ROB slots that only urgent lines may take
+     - 16
+     - ROB slots that normal lines may not take, scaled to
+       ``RobEntries`` / ``RobDepth`` of it at a reduced size (section 7.3)
    * - ``UrgentBurstRsv``
      - 4
      - Burst entries that only urgent bursts may take
@@ -2809,13 +2812,28 @@ sent. The ROB forms this flag from registers (section 3.6).
    * - Normal line of the burst on R, which is starved
      - A slot is free
    * - Any other normal line
-     - More than ``RobUrgentRsv`` slots are free
+     - A slot is free and fewer than ``RobDepth - RobUrgentRsv`` (16)
+       slots are held by lines granted as normal
 
 A starved burst on R therefore always finds a slot for its next line, which
 avoids a deadlock in which R waits for that line and every slot is held by
-complete bursts that wait for R. A normal burst on R stays within the normal
-share of 28 slots while it holds an unsent slot, so it cannot take the
-reserved slots and hold back an urgent line. A granted line writes back
+complete bursts that wait for R. The ROB counts the slots held by lines
+granted as normal, keeping a class bit per slot from ``grant_urgent`` until
+the slot is freed, and sends ``normal_room`` while the count is below the
+normal share. A line keeps the class of its grant in this count when its ID
+is lent the urgent class later or stops being urgent. Normal lines thus hold
+at most 16 slots, and 17 while a starved normal burst on R holds its one
+line, so at least 15 slots are always left to urgent lines. Urgent lines
+may also take free slots of the normal share. At a reduced ``RobEntries``
+the reserve is ``RobEntries * RobUrgentRsv / RobDepth`` slots (8 at 16
+slots), and ``opd_top`` stops elaboration below two reserved slots.
+
+When a line of the burst on R and a line of ``urgent_cur`` are both offered,
+the line of the burst on R takes the slot. Otherwise a burst on R loses each
+slot that it frees to ``urgent_cur`` and falls to one line in flight while
+the bursts that wait for R hold the other slots, which is the whole wait of
+an urgent read behind a normal burst on R while ``QOS.interleave_off`` is
+set. A granted line writes back
 ``line`` and ``visit`` of its burst, appends its slot to the burst's slot
 chain (``next_slot[last_slot]``), records ``slot_burst[slot]``, and counts up
 ``held``.
@@ -2838,47 +2856,34 @@ is freed when its last beat leaves.
 A burst is complete when ``filled`` equals ``held`` and either
 ``split_done`` is set or ``held`` is at least the start threshold. The
 second case lets a long burst start before all of its lines have slots. A
-burst of more than 28 normal lines needs it, because it can never hold all
+burst of more than 16 normal lines needs it, because it can never hold all
 its lines. The threshold is ``LongStart`` at the default size. A smaller
 ``RobEntries`` lowers it to the smaller of half the slots, rounded up, and
-the slots outside the urgent reserve (8 at 16 slots). Above that value a
-normal burst could never reach the threshold, and the bursts of the urgent
-and normal cursors could hold every slot while both are below it. In either
-case R stays idle and the port stops. The assertion ``a_start_reachable``
-fires when R is idle, no burst can start and no cursor can take a slot.
+the normal share (8 at 16 slots). Above that value a normal burst could
+never reach the threshold, and the bursts of the urgent and normal cursors
+could hold every slot while both are below it. In either case R stays idle
+and the port stops. The assertion ``a_start_reachable`` fires when R is
+idle, no burst can start and no cursor can take a slot.
 
 A burst can start in full when ``split_done`` is set or ``held`` is at least
-the threshold. A burst of an urgent ID is also complete when it holds a slot,
-every slot it holds is filled, at most one slot is free and no burst that can
-start in full holds a slot, and it then starts short. Once on R, such a burst
-frees a slot at the end of each line, and the slot goes to an urgent line,
-because a normal line needs more than ``RobUrgentRsv`` free slots. Its own
-next line is offered as urgent from either cursor and takes it unless
-another urgent burst is on ``urgent_cur``. The beats wait on R for that
-line, so the pick and the load place such a short start behind every other
-ready urgent burst (below).
-
-The bursts that can start in full go first because the slots they free let
-the urgent burst hold many lines in the read queue at once. A short start
-with the few slots left would send each line only after its slot has been
-read again behind every other urgent line of the channel. Normal bursts of
-other IDs can hold up to 28 slots while their own lines are read in the
-normal class, so their IDs are lent the urgent class while an urgent line
-waits for a slot (section 7.5).
-
-The short-start condition is registered as ``full_hold_q``, set while a
-burst that can start in full holds a slot and in the cycle after any grant,
-because only a grant makes a burst hold a slot or reach the threshold. The flag therefore
-covers the live condition, and at worst it delays a short start by a cycle
-after the last such burst has left. A registered short pick is dropped when
-``full_hold_q`` is set in the load cycle. ``a_urgent_start`` checks that a
-short start takes an idle R, ``a_short_last`` that it never passes a burst
-that can start in full and holds a slot, and ``a_normal_start`` that a normal
-burst never starts below the threshold with lines still unsplit.
+the threshold. Because normal lines leave at least 15 slots to urgent lines,
+an urgent or lent burst reaches the threshold while no other urgent burst of
+its port holds slots, and then starts in full and keeps 16 lines in flight
+on R. A burst of an urgent ID is also complete when it holds a slot, every
+slot it holds is filled and at most one slot is free, and it then starts
+short, whatever the normal bursts of the port hold. This is needed when
+several urgent bursts share the slots and none reaches the threshold. Once on
+R, such a burst frees a slot at the end of each line, and its own next line
+is offered as urgent from either cursor and takes it unless another urgent
+burst is on ``urgent_cur``. The beats wait on R for that line, so the pick
+and the load place such a short start behind every other ready urgent burst
+(below). ``a_urgent_start`` checks that a short start takes an idle R, and
+``a_normal_start`` that a normal burst never starts below the threshold with
+lines still unsplit.
 
 While an urgent burst holds R and still has lines to split, the lines of
 the other bursts are offered only while more than ``RobUrgentRsv`` slots are
-free, as normal lines are. The burst on R then takes back each slot that it
+free. The burst on R then takes back each slot that it
 frees, so it keeps its lines in flight. Without this an urgent burst that
 waits for R takes the freed slots first, because ``urgent_cur`` is offered
 first, and leaves the burst on R with one line in flight. The split forms
@@ -2938,10 +2943,9 @@ register instead, because the RAM cannot read a word in its write cycle.
 7.5 Urgent reads and class lending
 ----------------------------------
 
-An urgent read waits for the older bursts of its own ID, for the end of a
-burst of another ID that already holds R, and for ROB slots that bursts of
-other IDs hold. All three are promoted to the urgent class by one
-mechanism. The port drives ``rd_lend`` (valid, port, ``tid``) to the read
+An urgent read waits for two things only: the older bursts of its own ID and
+the end of a burst of another ID that already holds R. Both are promoted to
+the urgent class by one mechanism. The port drives ``rd_lend`` (valid, port, ``tid``) to the read
 queue, at most one per port and cycle. Every read-queue entry with that port
 and ``tid`` sets its ``lent_q`` flag, and its age class becomes urgent when
 ``urgent_first`` allows, exactly as a read that an urgent read of its line
@@ -2969,25 +2973,16 @@ The table below lists what is promoted, by which event, and where.
      - ``lent`` set on that ID until the burst leaves R
      - ``rd_lend`` with its ``tid``
      - No change, the burst already holds R
-   * - An urgent line waits for a ROB slot only
-     - Every normal ID whose bursts hold a slot
-     - ``lent`` set on those IDs until a burst of the ID leaves R, and set
-       again while the wait goes on
-     - ``rd_lend`` with each ``tid`` in turn
-     - The IDs are picked as urgent, and no urgent burst starts short
-       while one of their bursts that can start in full holds a slot
 
-The ROB registers ``hold_ids``, one bit per ID entry that holds a slot, and
-the split registers ``slot_wait``, set when the line of ``urgent_cur``, or
-the urgent line of ``normal_cur``, is held back by the slot rule alone. In
-the cycle after, every valid normal ID with a ``hold_ids`` bit is marked
-lent. The two registers keep the lend off the offer and pick paths, so the
-mark comes two cycles after the wait begins.
+The ROB slots that bursts of other IDs hold are no wait of an urgent read,
+because normal lines stay within their share (section 7.3). A normal ID is
+therefore never lent the class for the slots it holds, and it never takes R
+ahead of the urgent or lent bursts of its port.
 
 The AR event sends its ``rd_lend`` in the cycle after the AR enters the
-tables. The other lends set a bit per ID in ``owed``, and one owed ID is
-sent per cycle when no AR event sends, lowest entry first. The R event goes
-straight out when nothing is owed. An owed bit is cleared when its ID entry
+tables. An R event in the same cycle sets a bit per ID in ``owed``, and one
+owed ID is sent per cycle when no AR event sends, lowest entry first. The R
+event goes straight out when nothing is owed. An owed bit is cleared when its ID entry
 is freed, because the entry can then be given to another ID. ``rd_lend`` is
 registered inside the read queue, so it is compared at least one cycle after
 the port marks the ID. A line granted before the mark is then already in the
@@ -3083,11 +3078,12 @@ The changes between units are given in the table below.
      - Rewritten around the two tables and two cursors. ``cfg_i.qos`` is
        used for the class. ``burst_push``, ``burst_full`` and the ROB slot
        ports are replaced by the table and slot chain interface to
-       ``opd_rob``
+       ``opd_rob``. New parameter ``RobEntries`` for the reserve
    * - ``opd_rob``
      - Burst FIFO and head register replaced by the R pick. Allocation
        pointer replaced by a free vector. New ``slot_burst`` and
-       ``next_slot`` arrays. New output ``hold_ids_o`` toward the split
+       ``next_slot`` arrays. New input ``grant_urgent_i`` and output
+       ``normal_room_o`` for the normal share of the slots
    * - ``opd_port_arb``
      - Read class from ``rd_line.urgent``, which includes the urgent port.
        Passes ``tid`` and ``age`` into ``rq_ins``

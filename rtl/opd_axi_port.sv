@@ -94,19 +94,21 @@ module opd_axi_port
   logic        [ BurstIdxW-1:0]                r_burst;
   logic                                        r_starved;
   logic                                        r_lend;
-  logic        [   PortIds-1:0]                hold_ids;
   logic        [     RobIdxW:0]                rob_free;
+  logic                                        rob_normal_room;
   logic        [   RobIdxW-1:0]                rob_slot;
   logic                                        grant;
   logic        [ BurstIdxW-1:0]                grant_burst;
+  logic                                        grant_urgent;
   logic                                        early_slot_valid;
   logic        [   RobIdxW-1:0]                early_slot;
   opd_axi_r_t                                  r;
   logic                                        r_valid;
 
   opd_axi_rd_split #(
-      .PortIdx(PortIdx),
-      .Bursts (ReadBursts)
+      .PortIdx   (PortIdx),
+      .RobEntries(RobEntries),
+      .Bursts    (ReadBursts)
   ) u_rd_split (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -133,11 +135,12 @@ module opd_axi_port
       .r_burst_i         (r_burst),
       .r_starved_i       (r_starved),
       .r_lend_i          (r_lend),
-      .hold_ids_i        (hold_ids),
       .rob_free_i        (rob_free),
+      .rob_normal_room_i (rob_normal_room),
       .rob_slot_i        (rob_slot),
       .grant_o           (grant),
       .grant_burst_o     (grant_burst),
+      .grant_urgent_o    (grant_urgent),
       .early_slot_valid_o(early_slot_valid),
       .early_slot_o      (early_slot),
       .rd_line_valid_o   (rd_line_valid_o),
@@ -167,17 +170,18 @@ module opd_axi_port
       .interleave_i      (!cfg_q.qos.interleave_off[PortIdx]),
       .grant_i           (grant),
       .grant_burst_i     (grant_burst),
+      .grant_urgent_i    (grant_urgent),
       .early_slot_valid_i(early_slot_valid),
       .early_slot_i      (early_slot),
       .alloc_slot_o      (rob_slot),
       .free_o            (rob_free),
+      .normal_room_o     (rob_normal_room),
       .r_done_o          (r_done),
       .r_done_burst_o    (r_done_burst),
       .r_busy_o          (r_busy),
       .r_burst_o         (r_burst),
       .r_starved_o       (r_starved),
       .r_lend_o          (r_lend),
-      .hold_ids_o        (hold_ids),
       .rret_i            (rret_i),
       .rret_next_valid_i (rret_next_valid_i),
       .rret_next_i       (rret_next_i),

@@ -5,8 +5,9 @@
 module opd_axi_rd_split
   import opd_pkg::*;
 #(
-    parameter int unsigned PortIdx = 0,
-    parameter int unsigned Bursts  = PortBursts
+    parameter int unsigned PortIdx    = 0,
+    parameter int unsigned RobEntries = RobDepth,
+    parameter int unsigned Bursts     = PortBursts
 ) (
     input logic     clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a synchronous use
@@ -50,13 +51,14 @@ module opd_axi_rd_split
     input logic [BurstIdxW-1:0] r_burst_i,
     input logic                 r_starved_i,
     input logic                 r_lend_i,
-    input logic [  PortIds-1:0] hold_ids_i,
 
     // ROB slot allocation
     input  logic [    RobIdxW:0] rob_free_i,
+    input  logic                 rob_normal_room_i,
     input  logic [  RobIdxW-1:0] rob_slot_i,
     output logic                 grant_o,
     output logic [BurstIdxW-1:0] grant_burst_o,
+    output logic                 grant_urgent_o,
     output logic                 early_slot_valid_o,
     output logic [  RobIdxW-1:0] early_slot_o,
 
@@ -398,13 +400,19 @@ module opd_axi_rd_split
 
   assign starved = r_starved_i;
 
-  function automatic logic slot_ok(logic urgent, logic on_r, logic [RobIdxW:0] free, logic starve);
+  // The urgent reserve keeps its share of the slots at a reduced ROB
+  localparam int unsigned UrgentSlots = RobEntries * RobUrgentRsv / RobDepth;
+
+  // A normal line needs room in the normal share, which the ROB counts by the
+  // class each slot was granted in
+  function automatic logic slot_ok(logic urgent, logic on_r, logic [RobIdxW:0] free, logic starve,
+                                   logic room);
     if (on_r && starve) begin
       return free != '0;
     end else if (urgent) begin
       return starve ? (free >= (RobIdxW + 1)'(2)) : (free != '0);
     end else begin
-      return free > (RobIdxW + 1)'(RobUrgentRsv);
+      return room && (free != '0);
     end
   endfunction
 
@@ -424,6 +432,7 @@ module opd_axi_rd_split
   // a change of the burst on R reaches the offer a cycle late.
   logic r_feed_q;
   logic r_keep;
+  logic n_on_r;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,40 +444,30 @@ module opd_axi_rd_split
 
   // A burst keeps the urgent class while it is on urgent_cur, also when its ID
   // stops being urgent, so that two normal bursts are never partly split
-  assign u_slot = slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
-  assign n_slot = slot_ok(
-      (b_id_urgent & head_hot_q) != '0, r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
+  assign u_slot = slot_ok(
+      1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved, rob_normal_room_i
   );
-  assign r_keep = r_feed_q && (rob_free_i <= (RobIdxW + 1)'(RobUrgentRsv));
+  assign n_on_r = r_busy_i && (r_burst_i == fifo_head);
+  assign n_slot = slot_ok(
+      (b_id_urgent & head_hot_q) != '0, n_on_r, rob_free_i, starved, rob_normal_room_i
+  );
+  assign r_keep = r_feed_q && (rob_free_i <= (RobIdxW + 1)'(UrgentSlots));
   assign u_ok = ucur_live && u_slot && !(r_keep && (r_burst_i != ucur_q));
   assign n_ok = ncur_live && n_slot && !(r_keep && (r_burst_i != fifo_head));
-
-  // An urgent line that waits only for a slot lends the class to the normal
-  // IDs that hold slots. Registered, so the lend adds no path into the offer.
-  logic slot_wait;
-  logic slot_wait_q;
-
-  assign slot_wait = (ucur_live && !u_slot) ||
-                     (ncur_live && ((b_id_urgent & head_hot_q) != '0) && !n_slot);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_wait_q <= 1'b0;
-    end else begin
-      slot_wait_q <= slot_wait;
-    end
-  end
 
   // A new burst with nothing ahead of it is offered as it enters the tables
   assign fresh_cls = in_urgent || ((hit_vec & id_urgent) != '0);
   assign fresh_ok = take && !in_decerr_q && ((hit_vec & split_any_q) == '0) &&
                     (in_urgent ? (!ucur_valid_q && !upick_any) : fifo_empty) &&
                     !ucur_live && !ncur_live && slot_ok(
-      fresh_cls, 1'b0, rob_free_i, starved
+      fresh_cls, 1'b0, rob_free_i, starved, rob_normal_room_i
   );
 
-  assign from_u = u_ok;
-  assign from_n = !u_ok && n_ok;
+  // The burst on R takes a free slot ahead of urgent_cur. Otherwise a normal
+  // burst on R loses each slot it frees to urgent_cur and falls to one line
+  // in flight, while the bursts that wait for R hold the rest.
+  assign from_u = u_ok && !(n_ok && n_on_r);
+  assign from_n = n_ok && (n_on_r || !u_ok);
   assign from_fresh = !u_ok && !n_ok && fresh_ok;
 
   // Source fields are read before the source is chosen, and the fields
@@ -532,6 +531,7 @@ module opd_axi_rd_split
   assign grant = offer_valid && offer_ready;
   assign grant_o = grant;
   assign grant_burst_o = offer_burst;
+  assign grant_urgent_o = offer_urgent;
 
   // ===========================================================================
   // Split events
@@ -593,16 +593,12 @@ module opd_axi_rd_split
   logic               lend_rise;
   logic [PortIdW-1:0] r_tid;
   logic [PortIds-1:0] done_vec;
-  logic [PortIds-1:0] hold_lend;
 
   assign done_tid = b_tid_q[r_done_burst_i];
   assign r_tid = b_tid_q[r_burst_i];
   assign lend_rise = r_lend_i && r_busy_i && !lent_q[r_tid] &&
                      !(r_done_i && (r_done_burst_i == r_burst_i));
   assign done_vec = r_done_i ? (PortIds'(1) << done_tid) : '0;
-
-  // Normal IDs that hold slots while an urgent line waits for one
-  assign hold_lend = slot_wait_q ? (hold_ids_i & id_valid_q & ~id_urgent & ~done_vec) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -637,8 +633,8 @@ module opd_axi_rd_split
           end
         end
 
-        // Class lent to the burst that holds R, or to a holder of slots
-        if ((lend_rise && (r_tid == PortIdW'(e))) || hold_lend[e]) begin
+        // Class lent to the burst that holds R
+        if (lend_rise && (r_tid == PortIdW'(e))) begin
           lent_q[e] <= 1'b1;
         end
 
@@ -776,7 +772,7 @@ module opd_axi_rd_split
 
   assign ar_lend  = take && in_urgent && hit;
   assign rise_now = lend_rise && !ar_lend && (owed_q == '0);
-  assign owed_new = hold_lend | ((lend_rise && !rise_now ? PortIds'(1) : '0) << r_tid);
+  assign owed_new = (lend_rise && !rise_now ? PortIds'(1) : '0) << r_tid;
   assign id_freed = (r_done_i && !b_has_next_q[r_done_burst_i]) ? done_vec : '0;
 
   always_comb begin
@@ -863,7 +859,7 @@ module opd_axi_rd_split
   // The starved rule is not known a cycle ahead, so an urgent line asks for two slots
   assign ar_cls = ar_urgent || ((ar_hit_vec & id_urgent) != '0);
   assign ar_slot_ok = ar_cls ? (rob_free_i >= (RobIdxW + 1)'(2)) :
-                               (rob_free_i > (RobIdxW + 1)'(RobUrgentRsv));
+                               (rob_normal_room_i && (rob_free_i != '0));
 
   assign early_load = ar_fire && split_idle && !ar_decerr && ar_burst_ok && ar_id_ok &&
                       ar_slot_ok && (!line_valid_q || rd_line_ready_i);
@@ -993,17 +989,11 @@ module opd_axi_rd_split
   a_early_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_load |-> !offer_valid);
 
-  // A normal ID that holds a slot while an urgent line waits for one is lent
-  // the class, and every lend that raises an ID is owed a notice
+  // Every lend that raises an ID and is not sent at once is owed a notice
   for (genvar e = 0; e < PortIds; e++) begin : g_lend_chk
-    a_hold_lent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_wait_q && hold_ids_i[e] && id_valid_q[e] && !done_vec[e] |=> id_urgent[e]);
-
     a_lend_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_lend[e] || (lend_rise && !rise_now && (r_tid == PortIdW'(e))) |=>
-        owed_q[e] || !id_valid_q[e]);
+      lend_rise && !rise_now && (r_tid == PortIdW'(e)) |=> owed_q[e] || !id_valid_q[e]);
 
     a_owed_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[e] |-> id_valid_q[e]);

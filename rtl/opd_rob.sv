@@ -37,10 +37,12 @@ module opd_rob
     // Slot allocation
     input  logic                 grant_i,
     input  logic [BurstIdxW-1:0] grant_burst_i,
+    input  logic                 grant_urgent_i,
     input  logic                 early_slot_valid_i,
     input  logic [  RobIdxW-1:0] early_slot_i,
     output logic [  RobIdxW-1:0] alloc_slot_o,
     output logic [    RobIdxW:0] free_o,
+    output logic                 normal_room_o,
 
     // R side state
     output logic                 r_done_o,
@@ -49,7 +51,6 @@ module opd_rob
     output logic [BurstIdxW-1:0] r_burst_o,
     output logic                 r_starved_o,
     output logic                 r_lend_o,
-    output logic [  PortIds-1:0] hold_ids_o,
 
     // Returned lines
     // Address, correctable flags and write index are not needed by a port
@@ -72,12 +73,15 @@ module opd_rob
   localparam int unsigned WordsPerHalf = BurstLen / 2;
   localparam int unsigned WrapMaskW = 9;
 
+  // The urgent reserve keeps its share of the slots at a reduced ROB
+  localparam int unsigned UrgentSlots = RobEntries * RobUrgentRsv / RobDepth;
+
   // Lines held filled before a burst with unsplit lines may start on R. A
   // smaller ROB lowers it, because a normal burst can hold only the slots
   // outside the urgent reserve, and the bursts of the two split cursors must
   // not fill the ROB while both are below it.
   localparam int unsigned HalfSlots = (RobEntries + 1) / 2;
-  localparam int unsigned NormalSlots = RobEntries - RobUrgentRsv;
+  localparam int unsigned NormalSlots = RobEntries - UrgentSlots;
   localparam int unsigned StartCap = (HalfSlots < NormalSlots) ? HalfSlots : NormalSlots;
   localparam int unsigned StartLines = (LongStart < StartCap) ? LongStart : StartCap;
 
@@ -185,34 +189,39 @@ module opd_rob
   assign alloc_slot_o = alloc_slot;
   assign free_o       = free_cnt_q;
 
-  // A long burst may start with part of its lines. An urgent burst also
-  // starts short, with the lines it holds, once it cannot get another slot
-  // and no burst that can start in full holds slots. Those bursts go first,
-  // because the slots they free let the urgent burst stream, and their IDs
-  // are lent the urgent class while an urgent line waits for a slot.
-  logic [Bursts-1:0] full_ok;
-  logic [Bursts-1:0] start_ok;
-  logic              slots_out;
-  logic              full_hold;
-  logic              full_hold_q;
+  // Slots granted to normal lines, counted until freed, so that the urgent
+  // reserve holds whatever class the line's ID takes later
+  logic [RobEntries-1:0] slot_normal_q;
+  logic [    CountW-1:0] normal_held_q;
 
-  assign slots_out = (free_cnt_q <= CountW'(1));
-  assign full_hold = ((full_ok & ~empty_q) != '0);
-
-  // Registered for timing. Only a grant makes a burst hold slots or reach the
-  // threshold, so counting a grant keeps the flag a superset of full_hold.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      full_hold_q <= 1'b0;
+      slot_normal_q <= '0;
+      normal_held_q <= '0;
     end else begin
-      full_hold_q <= full_hold || grant_i;
+      if (grant_i) begin
+        slot_normal_q[alloc_slot] <= !grant_urgent_i;
+      end
+      normal_held_q <= normal_held_q + CountW'(grant_i && !grant_urgent_i) -
+                       CountW'(slot_free && slot_normal_q[slot_q]);
     end
   end
 
+  assign normal_room_o = (normal_held_q < CountW'(NormalSlots));
+
+  // A long burst may start with part of its lines. An urgent burst also
+  // starts short, with the lines it holds, once it cannot get another slot.
+  // Only other urgent bursts can hold it below the threshold, because normal
+  // lines stay outside the urgent reserve.
+  logic [Bursts-1:0] full_ok;
+  logic [Bursts-1:0] start_ok;
+  logic              slots_out;
+
+  assign slots_out = (free_cnt_q <= CountW'(1));
+
   for (genvar b = 0; b < Bursts; b++) begin : g_complete
-    assign full_ok[b] = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
-    assign start_ok[b] = full_ok[b] ||
-                         (id_urgent_i[tid_q[b]] && !empty_q[b] && slots_out && !full_hold_q);
+    assign full_ok[b]  = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
+    assign start_ok[b] = full_ok[b] || (id_urgent_i[tid_q[b]] && !empty_q[b] && slots_out);
     assign complete[b] = (filled_cnt_q[b] == held_q[b]) && start_ok[b];
   end
 
@@ -318,11 +327,8 @@ module opd_rob
   logic                 pre_q;
   logic [  RobIdxW-1:0] pre_slot;
 
-  // A short pick is dropped when a burst that can start in full took slots
-  // since the pick
   assign pick_ok = pick_valid_q && !(cur_valid_q && (cur_tid_q == pick_tid_q)) &&
-                   !(park_valid_q && (park_tid_q == pick_tid_q)) &&
-                   !(pick_short_q && full_hold_q);
+                   !(park_valid_q && (park_tid_q == pick_tid_q));
 
   // The next burst of the same ID follows without a new pick
   assign succ = next_i[cur_q];
@@ -420,26 +426,6 @@ module opd_rob
   // An urgent ID waits for a burst on R that still waits for its own lines
   assign r_lend_o = !interleave_i && cur_valid_q && pick_valid_q && pick_urgent_q && !id_urgent_i[cur_tid_q] &&
                     !(split_done_i[cur_q] && complete[cur_q]);
-
-  // IDs that hold slots, for the lend to the holders
-  logic [PortIds-1:0] hold_ids_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_ids_q <= '0;
-    end else begin
-      for (int e = 0; e < PortIds; e++) begin
-        logic holds;
-        holds = 1'b0;
-        for (int b = 0; b < Bursts; b++) begin
-          holds |= !empty_q[b] && (tid_q[b] == PortIdW'(e));
-        end
-        hold_ids_q[e] <= holds;
-      end
-    end
-  end
-
-  assign hold_ids_o = hold_ids_q;
 
   // ===========================================================================
   // Burst and slot update
@@ -884,29 +870,13 @@ module opd_rob
       split_done_i[load_burst] || (held_q[load_burst] >= CountW'(StartLines)));
 
   // An urgent head burst whose slots are all filled takes an idle R when no
-  // slot is free and no burst that can start in full holds slots
+  // slot is free, whatever the other bursts of the port hold
   for (genvar e = 0; e < PortIds; e++) begin : g_urgent_start_chk
     a_urgent_start :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cur_valid_q && id_valid_i[e] && id_urgent_i[e] && !empty_q[r_head_i[e]] &&
-      (filled_cnt_q[r_head_i[e]] == held_q[r_head_i[e]]) && (free_cnt_q == '0) &&
-      !full_hold_q |-> ##[1:2] cur_valid_q);
-  end
-
-  // A short start never passes a burst that can start in full and holds slots
-  a_short_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load && !full_ok[load_burst] |-> !full_hold);
-
-  a_full_hold_cover :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_hold |-> full_hold_q);
-
-  // The holder view names every ID with a held slot a cycle later
-  for (genvar b = 0; b < Bursts; b++) begin : g_hold_chk
-    a_hold_ids :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !empty_q[b] |=> hold_ids_q[$past(
-        tid_q[b]
-    )]);
+      (filled_cnt_q[r_head_i[e]] == held_q[r_head_i[e]]) && (free_cnt_q == '0) |->
+        ##[1:2] cur_valid_q);
   end
 
   // No burst lost: a finished burst gives back every slot it held
@@ -939,9 +909,20 @@ module opd_rob
 
   a_start_reachable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !cur_valid_q && !start_any && (short_held != '0) && !full_hold_q |->
-      (free_cnt_q > CountW'(RobUrgentRsv)) ||
+    !cur_valid_q && !start_any && (short_held != '0) |->
+      (free_cnt_q > CountW'(UrgentSlots)) ||
       ((free_cnt_q != '0) && (short_bursts >= CountW'(2))));
+
+  // Normal lines stay within their share, but for the one line of a starved
+  // normal burst on R
+  a_normal_share :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    normal_held_q <= CountW'(NormalSlots + 1));
+
+  a_normal_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) normal_held_q == CountW'($countones(
+      slot_normal_q & ~free_q
+  )));
 
   // Beats of a burst are contiguous
   a_burst_contiguous :

@@ -543,8 +543,15 @@ module opd_top
   if (WrqEntries > WrqDepth || WrqEntries < 2) begin : g_bad_wrq
     $fatal(1, "opd_top: WrqEntries %0d outside 2 to %0d", WrqEntries, WrqDepth);
   end
-  if (RobEntries > RobDepth || RobEntries <= RobUrgentRsv) begin : g_bad_rob
-    $fatal(1, "opd_top: RobEntries %0d outside %0d to %0d", RobEntries, RobUrgentRsv + 1, RobDepth);
+  // The ROB scales its urgent reserve with RobEntries and needs two reserved slots
+  if (RobEntries > RobDepth || RobEntries * RobUrgentRsv < 2 * RobDepth) begin : g_bad_rob
+    $fatal(
+        1,
+        "opd_top: RobEntries %0d outside %0d to %0d",
+        RobEntries,
+        (2 * RobDepth + RobUrgentRsv - 1) / RobUrgentRsv,
+        RobDepth
+    );
   end
   if (ReadBursts > PortBursts || ReadBursts <= UrgentBurstRsv) begin : g_bad_bursts
     $fatal(
