@@ -137,7 +137,7 @@ The parameters are listed in the table below.
      - Write queue entries and WDB words
    * - ``RobEntries``
      - 32
-     - 4
+     - 6
      - ROB line slots of each port
    * - ``ReadBursts``
      - 32
@@ -151,8 +151,9 @@ The parameters are listed in the table below.
 
 The smallest values of ``RdqEntries`` and ``ReadBursts`` are one above the
 urgent reserves of eight read queue entries and four read bursts. The ROB
-keeps ``RobUrgentRsv`` / ``RobDepth`` of its slots (half) for urgent lines
-at any size and needs two of them, so its smallest size is 4. Only the defaults and the
+keeps ``RobUrgentRsv`` / ``RobDepth`` of its slots (12 of 32) for urgent
+lines at any size and needs two of them, so its smallest size is 6. Only the
+defaults and the
 reduced set of the testbench (16 for each parameter) are simulated. Random
 tests stopped at the reduced set with reads outstanding until the ROB start
 threshold was made to follow ``RobEntries`` (section 7.4). The scheduler,
@@ -161,7 +162,7 @@ ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
 At a reduced size the normal read limits of a port are the sizes less the
-urgent reserves, with 7 normal IDs (12 bursts and 8 ROB lines per port and 8
+urgent reserves, with 7 normal IDs (12 bursts and 10 ROB lines per port and 8
 read queue entries in the testbench set), and the completion bounds and
 acceptance targets of the Oropendola-DMC Interface Specification are those
 of the default sizes.
@@ -2644,7 +2645,7 @@ section 2.1.
      - 32
      - ROB line slots per port
    * - ``RobUrgentRsv``
-     - 16
+     - 12
      - ROB slots that normal lines may not take, scaled to
        ``RobEntries`` / ``RobDepth`` of it at a reduced size (section 7.3)
    * - ``UrgentBurstRsv``
@@ -2812,7 +2813,7 @@ sent. The ROB forms this flag from registers (section 3.6).
    * - Normal line of the burst on R, which is starved
      - A slot is free
    * - Any other normal line
-     - A slot is free and fewer than ``RobDepth - RobUrgentRsv`` (16)
+     - A slot is free and fewer than ``RobDepth - RobUrgentRsv`` (20)
        slots are held by lines granted as normal
 
 A starved burst on R therefore always finds a slot for its next line, which
@@ -2822,11 +2823,22 @@ granted as normal, keeping a class bit per slot from ``grant_urgent`` until
 the slot is freed, and sends ``normal_room`` while the count is below the
 normal share. A line keeps the class of its grant in this count when its ID
 is lent the urgent class later or stops being urgent. Normal lines thus hold
-at most 16 slots, and 17 while a starved normal burst on R holds its one
-line, so at least 15 slots are always left to urgent lines. Urgent lines
+at most 20 slots, and 21 while a starved normal burst on R holds its one
+line, so at least 11 slots are always left to urgent lines. Urgent lines
 may also take free slots of the normal share. At a reduced ``RobEntries``
-the reserve is ``RobEntries * RobUrgentRsv / RobDepth`` slots (8 at 16
+the reserve is ``RobEntries * RobUrgentRsv / RobDepth`` slots (6 at 16
 slots), and ``opd_top`` stops elaboration below two reserved slots.
+
+The reserve is sized so that a lent burst streams at the R rate, two cycles
+a line at full beat size. In the lend and ``urgent_defer`` tests, with the
+urgent load of the other three ports, an urgent line of the port takes 22
+cycles from its grant to its fill at the median and 30 to 35 cycles at the
+90th percentile. Twelve lines in flight are 24 cycles of R, which cover the
+median round trip beside the port's own one-line urgent read, and at a
+longer round trip R waits between two lines of the lent burst. The normal
+share of 20 lines is 40 cycles of R, which covers the round trip of a
+sequential normal stream, 27 cycles at the median and 36 at the 90th
+percentile with one stream per rank in ``seq_bw``.
 
 When a line of the burst on R and a line of ``urgent_cur`` are both offered,
 the line of the burst on R takes the slot. Otherwise a burst on R loses each
@@ -2856,22 +2868,29 @@ is freed when its last beat leaves.
 A burst is complete when ``filled`` equals ``held`` and either
 ``split_done`` is set or ``held`` is at least the start threshold. The
 second case lets a long burst start before all of its lines have slots. A
-burst of more than 16 normal lines needs it, because it can never hold all
-its lines. The threshold is ``LongStart`` at the default size. A smaller
-``RobEntries`` lowers it to the smaller of half the slots, rounded up, and
-the normal share (8 at 16 slots). Above that value a normal burst could
-never reach the threshold, and the bursts of the urgent and normal cursors
-could hold every slot while both are below it. In either case R stays idle
-and the port stops. The assertion ``a_start_reachable`` fires when R is
-idle, no burst can start and no cursor can take a slot.
+burst of more than 20 normal lines needs it, because it can never hold all
+its lines. The threshold is the smallest of ``LongStart``, half the slots
+rounded up, the normal share and the urgent reserve, which is 12 at the
+default size and 6 at 16 slots. Above the normal share a normal burst could
+never reach the threshold, above the reserve a lent burst could not reach it
+beside normal bursts that fill their share, and above half the slots the
+bursts of the urgent and normal cursors could hold every slot while both are
+below it. In the first and last case R stays idle and the port stops. A
+burst that holds more lines is also complete once the threshold of them is
+filled, although lines that it took later are still in flight. Otherwise a
+burst whose slots come back one at a time, from a burst on R with narrow
+beats, would always have a line in flight and would wait for the end of its
+split. The assertion ``a_start_reachable`` fires when R is idle, no burst
+can start and no cursor can take a slot.
 
 A burst can start in full when ``split_done`` is set or ``held`` is at least
-the threshold. Because normal lines leave at least 15 slots to urgent lines,
-an urgent or lent burst reaches the threshold while no other urgent burst of
-its port holds slots, and then starts in full and keeps 16 lines in flight
-on R. A burst of an urgent ID is also complete when it holds a slot, every
-slot it holds is filled and at most one slot is free, and it then starts
-short, whatever the normal bursts of the port hold. This is needed when
+the threshold. Normal lines leave 12 slots to urgent lines, so an urgent or
+lent burst reaches the threshold while no other urgent burst of its port
+holds slots and no starved normal burst on R holds the one line beyond the
+normal share. It then starts in full and keeps 12 lines in flight on R. A
+burst of an urgent ID is also complete when it holds a slot, every slot it
+holds is filled and at most one slot is free, and it then starts short,
+whatever the normal bursts of the port hold. This is needed when
 several urgent bursts share the slots and none reaches the threshold. Once on
 R, such a burst frees a slot at the end of each line, and its own next line
 is offered as urgent from either cursor and takes it unless another urgent

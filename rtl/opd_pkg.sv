@@ -67,7 +67,7 @@ package opd_pkg;
   localparam int unsigned UrgentRsv  = 8;
   localparam int unsigned RobDepth   = 32;
   localparam int unsigned RobIdxW    = 5;
-  localparam int unsigned RobUrgentRsv = 16;
+  localparam int unsigned RobUrgentRsv = 12;
   localparam int unsigned PortIds    = 8;
   localparam int unsigned PortIdW    = 3;
   localparam int unsigned PortBursts = 32;

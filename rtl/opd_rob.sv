@@ -76,13 +76,14 @@ module opd_rob
   // The urgent reserve keeps its share of the slots at a reduced ROB
   localparam int unsigned UrgentSlots = RobEntries * RobUrgentRsv / RobDepth;
 
-  // Lines held filled before a burst with unsplit lines may start on R. A
-  // smaller ROB lowers it, because a normal burst can hold only the slots
-  // outside the urgent reserve, and the bursts of the two split cursors must
-  // not fill the ROB while both are below it.
+  // Lines held filled before a burst with unsplit lines may start on R. It
+  // stays within the normal share and within the urgent reserve, so that a
+  // normal burst and a lent burst can each reach it alone, and the bursts of
+  // the two split cursors must not fill the ROB while both are below it.
   localparam int unsigned HalfSlots = (RobEntries + 1) / 2;
   localparam int unsigned NormalSlots = RobEntries - UrgentSlots;
-  localparam int unsigned StartCap = (HalfSlots < NormalSlots) ? HalfSlots : NormalSlots;
+  localparam int unsigned ShareCap = (UrgentSlots < NormalSlots) ? UrgentSlots : NormalSlots;
+  localparam int unsigned StartCap = (HalfSlots < ShareCap) ? HalfSlots : ShareCap;
   localparam int unsigned StartLines = (LongStart < StartCap) ? LongStart : StartCap;
 
   typedef struct packed {
@@ -219,10 +220,15 @@ module opd_rob
 
   assign slots_out = (free_cnt_q <= CountW'(1));
 
+  // A burst that has the threshold of its lines filled starts although it
+  // takes further slots. Otherwise a burst whose slots come back at the pace
+  // of a slow burst on R always has one line in flight and waits for the end
+  // of its split.
   for (genvar b = 0; b < Bursts; b++) begin : g_complete
-    assign full_ok[b]  = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
+    assign full_ok[b] = split_done_i[b] || (held_q[b] >= CountW'(StartLines));
     assign start_ok[b] = full_ok[b] || (id_urgent_i[tid_q[b]] && !empty_q[b] && slots_out);
-    assign complete[b] = (filled_cnt_q[b] == held_q[b]) && start_ok[b];
+    assign complete[b] = ((filled_cnt_q[b] == held_q[b]) && start_ok[b]) ||
+                         (filled_cnt_q[b] >= CountW'(StartLines));
   end
 
   // ===========================================================================
