@@ -131,7 +131,7 @@ for urgent reads (section 6.1).
      - 7
      - 8
    * - Read lines in the reorder buffer
-     - 28
+     - 20
      - 32
 
 These are the limits of the product sizes. A build with reduced queue and
@@ -450,8 +450,8 @@ expected to be in CA parity mode with the parity latency of ``LAT.pl``.
 
 A burst is split into 64-byte lines. A write burst is acknowledged with one B
 response once every line of it has been accepted into the write queue. A read
-burst returns its beats once every line is read. A burst of more than 16
-lines can start once 16 of its lines are read, because the reorder buffer
+burst returns its beats once every line is read. A burst of more than 12
+lines can start once 12 of its lines are read, because the reorder buffer
 cannot always hold all of them.
 
 The urgent class contains every request of the port selected by
@@ -604,8 +604,8 @@ inside a refresh of its rank.
 Each controller or PHY update (section 7.6) whose handshake is high in that
 interval adds the time it is high plus ``ALERT.window`` + 34 cycles to the
 bounds of the table below, as it does to the urgent bound.
-A port admits at most 28 normal read lines at a time, so a longer normal
-burst enters the queue in groups of 28, and each group can meet the full
+A port admits at most 20 normal read lines at a time, so a longer normal
+burst enters the queue in groups of 20, and each group can meet the full
 bound of its class. The bounds in this section are those of the product
 sizes (section 2.2).
 
@@ -617,9 +617,7 @@ on its port, and it waits for a normal burst on R only while
 ``QOS.interleave_off`` is set for the port. An urgent read lends its class to
 the older reads of its port and ID, wherever they are. While
 ``QOS.interleave_off`` is set, it also lends its class to a burst of another
-ID that holds R while the urgent read waits for R, and an urgent burst that
-waits for a reorder-buffer line lends its class to the normal IDs of its port
-that hold buffer lines (below). A read that has been lent
+ID that holds R while the urgent read waits for R. A read that has been lent
 the class lends it in turn to the queued writes of its line that it waits
 for, as an urgent read does. A lend reaches every queued read of the ID,
 so it can also promote reads of that ID that are younger than the urgent
@@ -631,32 +629,32 @@ ID has an outstanding urgent read or has been lent the urgent class, and as
 normal otherwise.
 
 A burst with lines that have no place in the reorder buffer yet starts on R
-once 16 of its lines are read (section 6.1). A burst can start in full when
-every line that it still has to send holds a buffer line or when it holds at
-least 16 buffer lines, and it starts once all the lines that it holds are read.
+once 12 of its lines are read (section 6.1). A burst can start in full when
+every line that it still has to send holds a buffer line or when 12 of the
+lines that it holds are read, and otherwise once all the lines that it holds
+are read.
 
-While a line of an urgent burst waits for a buffer line of its port, every
-normal ID of the port that holds a buffer line is lent the urgent class. The
-lend lasts until a burst of that ID leaves R, and it is renewed for as long as
-the wait goes on. The reads of such an ID are lent reads like any other, so
-buffer lines held by normal work are read and sent in the urgent class
-whenever an urgent burst needs them. While an urgent burst holds R and has
-lines without a buffer line, the lines of other bursts take a buffer line
-only while more than four are free. Every line that the burst on R sends
-then frees a buffer line for its own next line, so it keeps the lines that
-it holds in flight, because the bursts that wait for R cannot pass it.
-
-An urgent burst also starts short, with fewer lines, once every line that it
-holds in the buffer is read, at most one buffer line is free, and no burst of
-another ID that can start in full holds a buffer line. Each line that it sends
-on R then frees a buffer line that only urgent lines can take, its own next
-line among them, and R waits between two beats of the burst until that next
-line is read. A burst that starts short takes R after every other urgent burst
-of its port that is ready, whatever their age, because its beats can wait for
-reads. A lent burst therefore waits for buffer lines only behind urgent bursts
-of other IDs, and their beats are counted in B_U. It is already in the burst
-and ID tables, its lines take the urgent share of the buffer and of the read
-queue, and it waits for R only as B_R below allows.
+Normal lines of a port hold at most 20 of its 32 buffer lines, and 21 while
+a normal burst on R that has no buffer line takes one, so 11 or more are
+always left to urgent and lent lines. An urgent or lent burst therefore
+reaches the 12-line start while no other urgent burst of its port holds
+buffer lines and no such normal burst holds the extra line, and then keeps 12
+lines in flight on R, which is the R rate at the round trip of an urgent
+line. While an urgent burst holds R and has lines without a buffer line, the
+lines of other bursts take a buffer line only while more than 12 are free,
+so every line that the burst on R sends frees a buffer line for its own next
+line. An urgent burst also starts short, with
+fewer lines, once every line that it holds in the buffer is read and at most
+one buffer line is free, whatever the normal bursts of the port hold. Each
+line that it sends on R then frees a buffer line that only urgent lines can
+take, its own next line among them, and R waits between two beats of the
+burst until that next line is read. A burst that starts short takes R after
+every other urgent burst of its port that is ready, whatever their age,
+because its beats can wait for reads. A lent burst therefore waits for buffer
+lines only behind urgent bursts of other IDs, and their beats are counted in
+B_U. It is already in the burst and ID tables, its lines take the urgent
+share of the buffer and of the read queue, and it waits for R only as B_R
+below allows.
 
 The bounds use the quantities below, counted in R beats (AxLEN + 1 per burst)
 except for L_U and L_N, which count lines.
@@ -712,7 +710,7 @@ The bound of each class is given in the table below.
      - ``128 + B_old + B_U + B_R + 4 max(0, L_U - 3)`` from the entry of the
        urgent read, with the B_old, B_U, B_R and L_U of the urgent read
    * - Normal read
-     - ``ceil(n / 28) (AGE.read + 1024) + 2 n + B_R + B_N + 4 L_N``
+     - ``ceil(n / 20) (AGE.read + 1024) + 2 n + B_R + B_N + 4 L_N``
    * - Write (last W beat to B)
      - ``ceil(n / 32) (AGE.write + 1024) + 2 n``
 

@@ -289,7 +289,7 @@ those of the specification, section 6.4, and are listed in the table below.
    * - Urgent read of one line, DDR4-3200 and reset ``AGE`` values
      - ``128 + B_old + B_U + B_R + 4 max(0, L_U - 3)``
    * - Every other read of ``n`` lines
-     - ``ceil(n / 28) (AGE.read + 1024) + 2n + B_R + B_N + 4 L_N``
+     - ``ceil(n / 20) (AGE.read + 1024) + 2n + B_R + B_N + 4 L_N``
    * - Write of ``n`` lines
      - ``ceil(n / 32) (AGE.write + 1024) + 2n``
 

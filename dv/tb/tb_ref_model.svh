@@ -22,7 +22,7 @@ class tb_ref_model;
   // Class bounds, controller cycles
   int             age_read                         = 1024;
   int             age_write                        = 2048;
-  int             normal_buffer_lines              = 28;
+  int             normal_buffer_lines              = 20;
   int             normal_line_cycles               = 4;
   int             urgent_bound                     = 128;
   int             urgent_free_lines                = 3;

@@ -84,6 +84,9 @@ module tb_top;
   // Burst entries kept for urgent reads at every size
   localparam int unsigned UrgentBursts = 4;
 
+  // Reorder-buffer lines that normal reads of a port can hold
+  localparam int unsigned NormalRobLines = RobEntries - RobEntries * 12 / 32;
+
   opd_top #(
       .RdqEntries(RdqEntries),
       .WrqEntries(WrqEntries),
@@ -298,6 +301,7 @@ module tb_top;
       master[p].urgent_bursts = ReadBursts;
       master[p].normal_bursts = ReadBursts - UrgentBursts;
     end
+    model.normal_buffer_lines = NormalRobLines;
     tb_ecc::init();
     env_ready = 1'b1;
 
