@@ -257,7 +257,7 @@ task automatic test_rob_full_urgent();
   wait_quiet(200);
   master[0].set_pace(0, 0);
 
-  // 32 normal lines against the 16 the buffer takes for the normal class
+  // 32 normal lines against the 20 the buffer takes for the normal class
   for (int k = 0; k < 4; k++) begin
     normal.push_back(qos_read(pages[0] + 30'(8 * k), 8, 8'(k + 1), QosNormal));
     master[0].submit(normal[k]);

@@ -111,38 +111,10 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- The normal read bound of the Interface Specification, section 6.4, is
-  not met under the loads of `read_bound_urgent` seeds 1 and 2 (least
-  margins -1790 and -36 cycles, at worst 3218 cycles against a bound of
-  1428) and of seven `bound_mix_*` runs, which have no urgent class at
-  all: `bound_mix_rand` 1 and 2 (-976, -749), `bound_mix_backlog` 1 and 2
-  and `bound_mix_backlog_2r` 1 and 2 (-33 to -139) and `bound_mix_writes`
-  5 (-1317). `write_bound_urgent` seeds 1 and 2 now pass. The port arbiter
-  grants the oldest aged normal read line first (section 6.4), which
-  `aged_grant` checks, and which removed some of the misses. The causes of
-  the rest, none of them mended, are these. The bound has no term for the older
-  reads and writes of the other three ports or for urgent lines, and
-  serving older work first cannot remove that work. In the failing reads
-  of `write_bound_urgent` seed 1 before it passed, the channel issued 0.63
-  to 0.71 CAS commands per cycle, 880 to 2,170 between entry and last R,
-  so the `AGE.read` + 1024 term covers about 700 lines at that rate. B_N
-  charges one burst for each other normal ID, while R serves every older
-  complete burst of another ID first, which with narrow beats can exceed
-  the whole bound. And the read queue orders aged lines by their entry
-  into the queue, so up to 56 younger lines that entered it earlier can
-  still go first. The alternative bound of a read behind older reads of
-  its ID (2 n cycles after the last of them) has no B_R or B_N, so another
-  ID's burst taking R in between can also break it.
-- Lending the urgent class to the normal IDs that hold reorder-buffer lines
-  widens the urgent bound by their lines and beats (L_U and B_U). The
-  reference model cannot see buffer lines on AXI and assumes the lend in
-  every cycle in which it cannot be ruled out, so its bounds are upper
-  bounds. With the earlier design, which did not make this lend,
-  `urgent_rob_hold` seed 1 and `lend_rob_two` seed 2 also pass against
-  those wider bounds, so they no longer tell the two designs apart;
-  `lend_rob_long_ilo` seed 1 does (1121 cycles against a bound of 586 on
-  the earlier design, 287 against 602 now). A holder lent after the urgent
-  read entered counts in B_U but not in L_U.
+- `bound_mix_writes` seed 5 fails its own load check: the seed draws 19
+  long writes where the test asks for at least 30, so the run does not
+  reach the load it was written for. No read or write of the run exceeds
+  its bound (least normal read margin 243 cycles).
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
