@@ -75,28 +75,29 @@ The items below are built and run in the top-level tests.
 
 Every figure below comes from the target named beside it. The targets are
 those of the default queue and table sizes (Microarchitecture, section 2.1).
-The netlist figures and eight of the layouts are from commit c95cde6, older
-than the current RTL (see the known issues).
+The netlist figures are from commit c95cde6, older than the current RTL, and
+the layouts and the synthesis from the commits that their rows name (see the
+known issues).
 
 | Measure | Target | Result | Target of make |
 |---|---|---|---|
 | Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
-| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 75 cycles (6 seeds, at most 68, 74, 75, 70, 73 and 68; data bus 19.1% to 19.8% busy, 42.6% to 43.8% with the writes alone, measured before the current RTL) | `make test` (`urgent_bound`) |
+| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 75 cycles (6 seeds, at most 68, 74, 75, 70, 73 and 68; data bus 19.1% to 19.8% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
 | Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 113 and 133 cycles on seeds 1 and 2, least margin 110 and 90 cycles against each read's bound | `make test` (`alert_urgent`) |
-| Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 93.8% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 90.0% and 89.8% (2 seeds) | `make test` (`rand_bw`) |
+| Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 92.2% with one stream per rank | `make test` (`seq_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.6% and 88.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 259 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, four runs at a time on the 8-core machine beside a synthesis: 245 passed, 13 failed as the known-issues list then named, and `alert_ref_no_sr_1x` seed 2 failed, because its test armed a parity error while the alert of the one before was pending. After that test and the urgent bound of the reference model were corrected (REF of the ranks of older same-ID reads), the 78 alert, lost-REF, urgent, lend and `zq` runs passed on the same RTL, `zq` seed 1 among them, so 12 known failures remain (`urgent_preempt_*`, `read_bound_urgent` seeds 1 and 2, seven `bound_mix_*` runs). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches passed their 16, 34, 32 and 12 runs | `make test`, `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 271 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, four runs at a time beside a layout: 266 passed, the 3 `urgent_preempt_*` known failures, and `admit_rand` seeds 1 and 2 failed on the urgent read bound (known issue). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches passed their 16, 34, 32 and 12 runs on the reorder-buffer change | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | Not measured on the current RTL. On the RTL before it, 98.4% of lines and 97.9% of branches over the tests of the two-core CI run, every cover point of the test plan reached | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the current RTL | `make synth` |
-| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps | `make synth` |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the RTL of commit fb787bf. Not run since `opd_rob` and `opd_axi_rd_split` changed | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps, on the RTL of commit fb787bf | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit c95cde6, 41 rows: 37 killed, M19 and M28 proved equivalent by eqy, M14 and M21 waived. Not run on the current RTL here; three rows (M01, M02, M04) moved to the new lines of their faults | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on the RTL before the current one; not run on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | Not measured here on the current RTL. The CI of the landing of commit 3d7170a passed in 4,929 s. The test build of the current testbench took 307 s on four jobs beside a synthesis, against 2,049 s on two cores before its test tasks were kept out of line | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | On the current RTL and constraints (commit fb787bf), 9 of 17 units laid out, all pass: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB), every one with zero unrouted nets and zero router violations. The first seven ran two at a time with four threads each, the scheduler and the timing checker alone with eight, with nothing else on the machine. The other eight units have no layout of the current RTL (see the known issues); the table of Microarchitecture, section 8.3, gives the earlier layouts on commit c95cde6 | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 12 of 17 units laid out on RTL that is unchanged on the current commit (the package constant changed since, the reorder-buffer reserve, is read only by `opd_rob`, `opd_axi_rd_split` and `opd_top`), all pass with zero unrouted nets and zero router violations. On commit fb787bf: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB). On commit a6a1582, one unit at a time with six threads: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB) and `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB). The other five units have no layout of the current RTL (see the known issues) | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -111,10 +112,23 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- `bound_mix_writes` seed 5 fails its own load check: the seed draws 19
-  long writes where the test asks for at least 30, so the run does not
-  reach the load it was written for. No read or write of the run exceeds
-  its bound (least normal read margin 243 cycles).
+- `admit_rand` seeds 1 and 2 fail the urgent read bound of the Interface
+  Specification, section 6.4. Port 1 keeps up to 48 reads open, 40% of them
+  urgent by AxQOS over eight shared IDs, beside random traffic on the other
+  ports. One-line urgent reads of port 1 took up to 1058 cycles against
+  bounds of 476 to 640, with 34 to 113 older urgent lines counted, while R of
+  the port carried fewer than half of those cycles. The cause has not been
+  traced. On the RTL before the reorder-buffer and admission changes the
+  same seeds held reads back at admission, where the bound does not count,
+  and its longest urgent read took 980 cycles.
+- Younger urgent work of another port can delay an older urgent line. In a
+  trace of `urgent_rob_hold` seed 2 with a reorder-buffer reserve of 16
+  lines, the read queue picked about 25 row hits of lent reads of port 3
+  that entered 58 cycles after the urgent read, while an older lent line of
+  port 1 waited, and the run missed its bound by 5 cycles. L_U does not
+  count such younger lines. With the reserve of 12 the run passes. Whether
+  the pick prefers row hits to age inside the urgent class has not been
+  checked in the RTL.
 - The urgent preemption stays as built: a queued urgent read ends a write
   drain from the next bundle. The narrower rule, in which writes go on
   until the urgent read's first command, is not in this release.
@@ -122,31 +136,25 @@ they run and report without failing the suite.
   that rule and fail, because writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
-- Eight units have no layout of the current RTL: `opd_wr_path`,
-  `opd_rd_path`, `opd_axi_rd_split`, `opd_axi_wr_split`, `opd_rob`,
-  `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue`. Their layouts on
-  commit c95cde6 (all but `opd_rd_path` passed) used minimum port delays of
-  150 ps on the inputs and 50 ps on the outputs. Since then the constraints
-  give 32 ps and -32 ps (Microarchitecture, section 8.1) and the RTL of
-  `opd_rob`, `opd_axi_rd_split`, `opd_wr_queue` (also inside
-  `opd_cmd_queue`) and `opd_rd_path` has changed, so each of the eight
-  needs a new layout with hold repair at its ports. The
-  other nine units passed on the current RTL and constraints (see the
-  results). The drop from floorplan to routed setup slack of `opd_port_arb`
-  (384.9 ps), `opd_regs` (622.4 ps) and `opd_bank_timing` (344.7 ps) is
-  above the 280 ps margin of the paths between units in `make synth`;
-  whether it falls on paths that leave the unit was not checked.
-  `opd_rd_path` had no layout after three attempts, because its detailed
-  router needed more memory than the machine has, at four threads (24.3 GB
-  when it was stopped) and at two (24.4 GB); its global route had no
-  overflow and +31.5 ps of setup slack at WC. At 20% core utilization
-  instead of 10% its global route, run outside `make pnr` with the flow
-  stopped there, had no overflow and +20.0 ps at WC, and halved the route
-  boxes of the router, so `syn/pnr_units.txt` now lists it at 20%; its
-  detailed route has not been run. The `port` and `queue` smoke builds of
-  `make netlist` needed more than the 10 GB address space per process that
-  the target allows, with the earlier testbench build; they have not been
-  run with the current one. Release 1.0 is therefore not declared.
+- Release 1.0 is not declared, because five units have no layout of the
+  current RTL and constraints: `opd_wr_queue`, `opd_wr_path`, `opd_rd_path`,
+  `opd_rob` and `opd_axi_rd_split`. The RTL of the last two changed with the
+  reorder-buffer reserve and the read admission. `opd_rd_path` had no layout
+  after three attempts, because its detailed router needed more memory than
+  the machine has at 10% core utilization (24.4 GB when it was stopped); its
+  global route had no overflow and +31.5 ps of setup slack at WC. At 20%,
+  as `syn/pnr_units.txt` now lists it, a global route run outside
+  `make pnr` had no overflow and +20.0 ps at WC; its detailed route has not
+  been run. `make synth` and `make netlist` have not been run on the current
+  RTL. The drop from floorplan to routed setup slack is above the 280 ps
+  margin of the paths between units in `make synth` for `opd_port_arb`
+  (384.9 ps), `opd_regs` (622.4 ps), `opd_bank_timing` (344.7 ps),
+  `opd_axi_wr_split` (577.3 ps), `opd_rd_queue` (566.6 ps) and
+  `opd_cmd_queue` (537.0 ps); whether it falls on paths that leave the unit
+  was not checked. The `port` and `queue` smoke builds of `make netlist`
+  needed more than the 10 GB address space per process that the target
+  allows, with the earlier testbench build; they have not been run with the
+  current one.
 - With `REF.enable` clear, which is possible only before init, a second
   self-refresh has no REF between SRX and SRE, which the device forbids.
   This debug setting is not tested. Two REF of one rank inside one alert
