@@ -3626,12 +3626,9 @@ the table below.
      - Pass
      - Both reads at most 195 cycles from the entry of the urgent read
    * - ``rand_ids`` seeds 1 and 2
-     - Fail (seed 1), pass (seed 2)
-     - 1091 and 1111 reads returned ahead of an older read of another ID.
-       Urgent read at most 341 cycles over 69 reads (seed 1) and 301 cycles
-       over 87 reads (seed 2), each within its bound with ``L_U``. Seed 1
-       fails the AR check on port 3, ARREADY low for 57 cycles with 15
-       bursts in use and no read waiting
+     - Pass
+     - 1038 and 1049 reads returned ahead of an older read of another ID,
+       no refusal of the AR check
    * - ``urgent_bound_qos``
      - Pass
      - Urgent read at most 82 cycles over 2,440 reads, largest bound 232
@@ -3646,9 +3643,8 @@ the table below.
        still queued at the urgent AR in 12 of 12 rounds
    * - ``urgent_rob_hold`` seeds 1 to 3
      - Pass
-     - Directed urgent read at most 253, 242 and 232 cycles from its entry,
-       against bounds of 397, 369 and 365 there, with the lend to the
-       normal IDs that hold buffer lines
+     - Directed urgent read at most 155, 207 and 194 cycles from its entry,
+       against bounds of 332, 324 and 344 there
    * - ``reset_mid_ids``
      - Pass
      - 
