@@ -3558,10 +3558,10 @@ the table below.
      - Pass
      - Both reads at most 195 cycles from the entry of the urgent read
    * - ``rand_ids`` seeds 1 and 2
-     - Pass
-     - 1091 and 1111 reads returned ahead of an older read of another ID.
-       Urgent read at most 341 cycles over 69 reads (seed 1) and 301 cycles
-       over 87 reads (seed 2), each within its bound with ``L_U``
+     - Fail
+     - A normal burst takes R between two lines of a normal burst of
+       another ID (cycles 2463 and 1542). 1036 and 1006 reads returned ahead
+       of an older read of another ID
    * - ``urgent_bound_qos``
      - Pass
      - Urgent read at most 82 cycles over 2,440 reads, largest bound 232
@@ -3576,9 +3576,25 @@ the table below.
        still queued at the urgent AR in 12 of 12 rounds
    * - ``urgent_rob_hold`` seeds 1 to 3
      - Pass
-     - Directed urgent read at most 253, 242 and 232 cycles from its entry,
-       against bounds of 397, 369 and 365 there, with the lend to the
-       normal IDs that hold buffer lines
+     - Directed urgent read at most 244, 236 and 253 cycles from its entry,
+       against bounds of 332, 312 and 364 there
+   * - ``urgent_defer`` seeds 1 and 2
+     - Fail (seed 2)
+     - Seed 2: urgent read 214 cycles from its entry against a bound of 204
+       (``B_old`` 70, ``B_R`` 2, ``L_U`` 4), after 56 beats of ID 7 took R
+       ahead of the 1-line and 32-line reads of ID 0. Seed 1: at most 228
+       cycles against 320
+   * - ``urgent_defer_ilo`` seeds 1 and 2
+     - Pass
+     - At most 218 and 248 cycles against bounds of 418 and 434 there
+   * - ``urgent_defer_two`` seeds 1 and 2
+     - Pass
+     - At most 201 and 223 cycles against bounds of 360 there
+   * - ``urgent_defer_narrow`` seeds 1 and 2
+     - Fail
+     - 5 and 11 of 16 directed urgent reads over their bounds, at most 375
+       and 389 cycles against 326, after the 228 beats of ID 7 took R ahead
+       of the 32-line read of ID 0
    * - ``reset_mid_ids``
      - Pass
      - 
