@@ -3645,6 +3645,22 @@ the table below.
      - Pass
      - Directed urgent read at most 155, 207 and 194 cycles from its entry,
        against bounds of 332, 324 and 344 there
+   * - ``urgent_defer`` seeds 1 and 2
+     - Pass
+     - Directed urgent read at most 164 and 183 cycles from its entry,
+       against bounds of 340 there. On the RTL with the lend to the holders
+       of buffer lines, seed 2 failed at 214 cycles against 204
+   * - ``urgent_defer_ilo`` seeds 1 and 2
+     - Pass
+     - At most 267 and 225 cycles against bounds of 357 and 386 there
+   * - ``urgent_defer_two`` seeds 1 and 2
+     - Pass
+     - At most 200 and 182 cycles against bounds of 316 and 294 there
+   * - ``urgent_defer_narrow`` seeds 1 and 2
+     - Pass
+     - At most 169 and 213 cycles against bounds of 326 and 346 there. On
+       the RTL with the lend to the holders of buffer lines, 5 and 11 of 16
+       directed reads were over their bounds, at most 389 cycles against 326
    * - ``reset_mid_ids``
      - Pass
      - 
