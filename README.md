@@ -118,9 +118,10 @@ they run and report without failing the suite.
   ports. One-line urgent reads of port 1 took up to 1058 cycles against
   bounds of 476 to 640, with 34 to 113 older urgent lines counted, while R of
   the port carried fewer than half of those cycles. The cause has not been
-  traced. On the RTL before the reorder-buffer and admission changes the
-  same seeds held reads back at admission, where the bound does not count,
-  and its longest urgent read took 980 cycles.
+  traced. The RTL before the reorder-buffer and admission changes, run with
+  the current testbench, also misses the bound on seed 1 (three reads, at
+  most 681 cycles against 442), beside the admission refusals that fail both
+  seeds there.
 - Younger urgent work of another port can delay an older urgent line. In a
   trace of `urgent_rob_hold` seed 2 with a reorder-buffer reserve of 16
   lines, the read queue picked about 25 row hits of lent reads of port 3
