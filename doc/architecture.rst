@@ -89,8 +89,9 @@ copies of the units share (section 4.8).
      - AR input register, address range check, line count and wrap of the
        burst
    * - ``opd_axi_rd_split``
-     - ``opd_burst_fifo`` (``u_normal``)
-     - Normal split FIFO, with its head in a register and a one-hot copy
+     - ``opd_burst_list`` (``u_normal``)
+     - Normal split order, a doubly linked list with its head in a register
+       and a one-hot copy
    * - ``opd_rob``
      - ``opd_rob_out`` (``u_out``)
      - Landing stage of RAM beats, bypass beats, R output register and skid
@@ -137,7 +138,7 @@ The parameters are listed in the table below.
      - Write queue entries and WDB words
    * - ``RobEntries``
      - 32
-     - 5
+     - 6
      - ROB line slots of each port
    * - ``ReadBursts``
      - 32
@@ -149,8 +150,11 @@ The parameters are listed in the table below.
      - Ranks whose candidate groups and page timers are built (unit-level
        only, used for layout)
 
-The smallest values are one above the urgent reserves of eight read queue
-entries, four ROB slots and four read bursts. Only the defaults and the
+The smallest values of ``RdqEntries`` and ``ReadBursts`` are one above the
+urgent reserves of eight read queue entries and four read bursts. The ROB
+keeps ``RobUrgentRsv`` / ``RobDepth`` of its slots (12 of 32) for urgent
+lines at any size and needs two of them, so its smallest size is 6. Only the
+defaults and the
 reduced set of the testbench (16 for each parameter) are simulated. Random
 tests stopped at the reduced set with reads outstanding until the ROB start
 threshold was made to follow ``RobEntries`` (section 7.4). The scheduler,
@@ -159,7 +163,7 @@ ranks and by the history depth, not by the queues, and keep their full size
 in ``opd_top``.
 
 At a reduced size the normal read limits of a port are the sizes less the
-urgent reserves, with 7 normal IDs (12 bursts and 12 ROB lines per port and 8
+urgent reserves, with 7 normal IDs (12 bursts and 10 ROB lines per port and 8
 read queue entries in the testbench set), and the completion bounds and
 acceptance targets of the Oropendola-DMC Interface Specification are those
 of the default sizes.
@@ -509,18 +513,17 @@ burst). The registers below hold the state that this offer reads.
      - One-hot copy of ``urgent_cur``
    * - ``head_q``, ``head_hot_q``
      - ``opd_axi_rd_split``
-     - Head of the normal split FIFO, encoded and one-hot
+     - Head of the normal split list, encoded and one-hot
 
 The starved flag of section 7.3 (``r_starved``) is an AND-OR of
-``cur_hot_q``, ``empty_q`` and ``split_done``. The head of the normal FIFO is
-held in front of the 32-entry FIFO. It is loaded from the FIFO when it pops,
-or directly from a new normal burst when the FIFO behind it is empty, so it
-always shows the entry that the FIFO would show.
+``cur_hot_q``, ``empty_q`` and ``split_done``. The head of the normal split
+list is loaded with the next link of the burst that leaves the head, or with
+a new normal burst when the list is empty.
 
 **First line of an idle port.** A line formed from the input register in T1
 would reach the arbiter in T2. The first line of a burst is therefore loaded
 into the offer register in its AR cycle when the split is idle, which means
-that the input register is empty, no cursor or FIFO entry is left, no ID has
+that the input register is empty, no cursor or list entry is left, no ID has
 lines left to split, and no burst leaves R or is lent a class in that cycle.
 The tables then keep their state for one cycle, so the admission that the
 split makes in T1 can be made in T0 on the AR channel. The port compares the
@@ -2642,8 +2645,9 @@ section 2.1.
      - 32
      - ROB line slots per port
    * - ``RobUrgentRsv``
-     - 4
-     - ROB slots that only urgent lines may take
+     - 12
+     - ROB slots that normal lines may not take, scaled to
+       ``RobEntries`` / ``RobDepth`` of it at a reduced size (section 7.3)
    * - ``UrgentBurstRsv``
      - 4
      - Burst entries that only urgent bursts may take
@@ -2739,6 +2743,9 @@ a priority encoder. The fields of an entry are given below.
    * - ``split_done``
      - 1
      - Every line has a ROB slot
+   * - ``list_next``, ``list_prev``
+     - 5, 5
+     - Neighbours in the normal split list (section 7.3)
    * - ``first_slot``, ``last_slot``
      - 5, 5
      - First slot to send on R, last slot allocated
@@ -2770,15 +2777,14 @@ no slot. It finishes its split at once and is complete for R.
 7.3 Line split
 --------------
 
-The split keeps two cursors. ``normal_cur`` is the head of a 32-entry FIFO
-that holds the normal bursts in entry order, and ``urgent_cur`` is a burst
-index with a valid bit. A cursor stays on its burst until every line of it
-has a slot, so at most one normal burst and one urgent burst are partly
-split at a time. ``normal_cur`` splits its burst only while that burst is the
-``split_head`` of its ID and not on ``urgent_cur``. A burst at the FIFO head
-that is already split is popped without a line. A free ``urgent_cur`` takes
-the ``split_head`` of an urgent ID, lowest entry first, unless that burst is
-at the FIFO head. A cursor that finishes a burst of an urgent ID follows
+The split keeps two cursors. ``normal_cur`` is the head of the normal split
+list, which holds the normal bursts with lines left to split in entry order,
+and ``urgent_cur`` is a burst index with a valid bit. A cursor stays on its
+burst until every line of it has a slot, so at most one normal burst and one
+urgent burst are partly split at a time. ``normal_cur`` splits its burst only
+while that burst is the ``split_head`` of its ID and not on ``urgent_cur``. A
+free ``urgent_cur`` takes the ``split_head`` of an urgent ID, lowest entry
+first, unless that burst is at the list head. A cursor that finishes a burst of an urgent ID follows
 ``next`` in the following cycle without the pick, so a stream of bursts of
 one urgent ID keeps one line per cycle. When ``normal_cur`` holds a burst
 whose ID becomes urgent, that burst stays on ``normal_cur`` and its lines are
@@ -2786,10 +2792,23 @@ offered as urgent. A burst on ``urgent_cur`` keeps the urgent class until its
 split ends, also when its ID stops being urgent, because two partly split
 bursts in the normal share could each wait for the other's slots.
 
+The normal split list is doubly linked through the ``list_next`` and
+``list_prev`` fields of the burst entries, with the head and tail in
+registers. A normal burst is appended as it enters the tables with lines
+left to split. It leaves the list in the cycle its last line is granted,
+from the head when ``normal_cur`` split it, or from its place in the list
+when ``urgent_cur`` split it because its ID was urgent or lent the class. No
+free burst entry is therefore on the list, and an entry is free for a new
+burst of either class from the cycle after its burst leaves R. The unlink
+needs no search, because the links of the two neighbours are read from the
+links of the leaving burst. At most one burst enters and one leaves the list
+per cycle.
+
 In an idle port, with both cursors free and no line offered, the burst in
 the input register is offered in T1 as it enters the tables, so the idle
-issue timing of section 3.1 is kept. A DECERR burst has no line. It is
-marked split at entry and passes its cursor in one cycle.
+issue timing of section 3.1 is kept. A DECERR burst has no line and never
+enters the normal split list. It is marked split at entry, and as the
+``split_head`` of its ID it is passed in the next cycle.
 
 The port offers the line of ``urgent_cur`` first, then the line of the
 cursor whose burst holds R, then the line of ``normal_cur``. The offer may
@@ -2809,13 +2828,39 @@ sent. The ROB forms this flag from registers (section 3.6).
    * - Normal line of the burst on R, which is starved
      - A slot is free
    * - Any other normal line
-     - More than ``RobUrgentRsv`` slots are free
+     - A slot is free and fewer than ``RobDepth - RobUrgentRsv`` (20)
+       slots are held by lines granted as normal
 
 A starved burst on R therefore always finds a slot for its next line, which
 avoids a deadlock in which R waits for that line and every slot is held by
-complete bursts that wait for R. A normal burst on R stays within the normal
-share of 28 slots while it holds an unsent slot, so it cannot take the
-reserved slots and hold back an urgent line. A granted line writes back
+complete bursts that wait for R. The ROB counts the slots held by lines
+granted as normal, keeping a class bit per slot from ``grant_urgent`` until
+the slot is freed, and sends ``normal_room`` while the count is below the
+normal share. A line keeps the class of its grant in this count when its ID
+is lent the urgent class later or stops being urgent. Normal lines thus hold
+at most 20 slots, and 21 while a starved normal burst on R holds its one
+line, so at least 11 slots are always left to urgent lines. Urgent lines
+may also take free slots of the normal share. At a reduced ``RobEntries``
+the reserve is ``RobEntries * RobUrgentRsv / RobDepth`` slots (6 at 16
+slots), and ``opd_top`` stops elaboration below two reserved slots.
+
+The reserve is sized so that a lent burst streams at the R rate, two cycles
+a line at full beat size. In the lend and ``urgent_defer`` tests, with the
+urgent load of the other three ports, an urgent line of the port takes 22
+cycles from its grant to its fill at the median and 30 to 35 cycles at the
+90th percentile. Twelve lines in flight are 24 cycles of R, which cover the
+median round trip beside the port's own one-line urgent read, and at a
+longer round trip R waits between two lines of the lent burst. The normal
+share of 20 lines is 40 cycles of R, which covers the round trip of a
+sequential normal stream, 27 cycles at the median and 36 at the 90th
+percentile with one stream per rank in ``seq_bw``.
+
+When a line of the burst on R and a line of ``urgent_cur`` are both offered,
+the line of the burst on R takes the slot. Otherwise a burst on R loses each
+slot that it frees to ``urgent_cur`` and falls to one line in flight while
+the bursts that wait for R hold the other slots, which is the whole wait of
+an urgent read behind a normal burst on R while ``QOS.interleave_off`` is
+set. A granted line writes back
 ``line`` and ``visit`` of its burst, appends its slot to the burst's slot
 chain (``next_slot[last_slot]``), records ``slot_burst[slot]``, and counts up
 ``held``.
@@ -2838,47 +2883,41 @@ is freed when its last beat leaves.
 A burst is complete when ``filled`` equals ``held`` and either
 ``split_done`` is set or ``held`` is at least the start threshold. The
 second case lets a long burst start before all of its lines have slots. A
-burst of more than 28 normal lines needs it, because it can never hold all
-its lines. The threshold is ``LongStart`` at the default size. A smaller
-``RobEntries`` lowers it to the smaller of half the slots, rounded up, and
-the slots outside the urgent reserve (8 at 16 slots). Above that value a
-normal burst could never reach the threshold, and the bursts of the urgent
-and normal cursors could hold every slot while both are below it. In either
-case R stays idle and the port stops. The assertion ``a_start_reachable``
-fires when R is idle, no burst can start and no cursor can take a slot.
+burst of more than 20 normal lines needs it, because it can never hold all
+its lines. The threshold is the smallest of ``LongStart``, half the slots
+rounded up, the normal share and the urgent reserve, which is 12 at the
+default size and 6 at 16 slots. Above the normal share a normal burst could
+never reach the threshold, above the reserve a lent burst could not reach it
+beside normal bursts that fill their share, and above half the slots the
+bursts of the urgent and normal cursors could hold every slot while both are
+below it. In the first and last case R stays idle and the port stops. A
+burst that holds more lines is also complete once the threshold of them is
+filled, although lines that it took later are still in flight. Otherwise a
+burst whose slots come back one at a time, from a burst on R with narrow
+beats, would always have a line in flight and would wait for the end of its
+split. The assertion ``a_start_reachable`` fires when R is idle, no burst
+can start and no cursor can take a slot.
 
 A burst can start in full when ``split_done`` is set or ``held`` is at least
-the threshold. A burst of an urgent ID is also complete when it holds a slot,
-every slot it holds is filled, at most one slot is free and no burst that can
-start in full holds a slot, and it then starts short. Once on R, such a burst
-frees a slot at the end of each line, and the slot goes to an urgent line,
-because a normal line needs more than ``RobUrgentRsv`` free slots. Its own
-next line is offered as urgent from either cursor and takes it unless
-another urgent burst is on ``urgent_cur``. The beats wait on R for that
-line, so the pick and the load place such a short start behind every other
-ready urgent burst (below).
-
-The bursts that can start in full go first because the slots they free let
-the urgent burst hold many lines in the read queue at once. A short start
-with the few slots left would send each line only after its slot has been
-read again behind every other urgent line of the channel. Normal bursts of
-other IDs can hold up to 28 slots while their own lines are read in the
-normal class, so their IDs are lent the urgent class while an urgent line
-waits for a slot (section 7.5).
-
-The short-start condition is registered as ``full_hold_q``, set while a
-burst that can start in full holds a slot and in the cycle after any grant,
-because only a grant makes a burst hold a slot or reach the threshold. The flag therefore
-covers the live condition, and at worst it delays a short start by a cycle
-after the last such burst has left. A registered short pick is dropped when
-``full_hold_q`` is set in the load cycle. ``a_urgent_start`` checks that a
-short start takes an idle R, ``a_short_last`` that it never passes a burst
-that can start in full and holds a slot, and ``a_normal_start`` that a normal
-burst never starts below the threshold with lines still unsplit.
+the threshold. Normal lines leave 12 slots to urgent lines, so an urgent or
+lent burst reaches the threshold while no other urgent burst of its port
+holds slots and no starved normal burst on R holds the one line beyond the
+normal share. It then starts in full and keeps 12 lines in flight on R. A
+burst of an urgent ID is also complete when it holds a slot, every slot it
+holds is filled and at most one slot is free, and it then starts short,
+whatever the normal bursts of the port hold. This is needed when
+several urgent bursts share the slots and none reaches the threshold. Once on
+R, such a burst frees a slot at the end of each line, and its own next line
+is offered as urgent from either cursor and takes it unless another urgent
+burst is on ``urgent_cur``. The beats wait on R for that line, so the pick
+and the load place such a short start behind every other ready urgent burst
+(below). ``a_urgent_start`` checks that a short start takes an idle R, and
+``a_normal_start`` that a normal burst never starts below the threshold with
+lines still unsplit.
 
 While an urgent burst holds R and still has lines to split, the lines of
 the other bursts are offered only while more than ``RobUrgentRsv`` slots are
-free, as normal lines are. The burst on R then takes back each slot that it
+free. The burst on R then takes back each slot that it
 frees, so it keeps its lines in flight. Without this an urgent burst that
 waits for R takes the freed slots first, because ``urgent_cur`` is offered
 first, and leaves the burst on R with one line in flight. The split forms
@@ -2938,10 +2977,9 @@ register instead, because the RAM cannot read a word in its write cycle.
 7.5 Urgent reads and class lending
 ----------------------------------
 
-An urgent read waits for the older bursts of its own ID, for the end of a
-burst of another ID that already holds R, and for ROB slots that bursts of
-other IDs hold. All three are promoted to the urgent class by one
-mechanism. The port drives ``rd_lend`` (valid, port, ``tid``) to the read
+An urgent read waits for two things only: the older bursts of its own ID and
+the end of a burst of another ID that already holds R. Both are promoted to
+the urgent class by one mechanism. The port drives ``rd_lend`` (valid, port, ``tid``) to the read
 queue, at most one per port and cycle. Every read-queue entry with that port
 and ``tid`` sets its ``lent_q`` flag, and its age class becomes urgent when
 ``urgent_first`` allows, exactly as a read that an urgent read of its line
@@ -2969,25 +3007,16 @@ The table below lists what is promoted, by which event, and where.
      - ``lent`` set on that ID until the burst leaves R
      - ``rd_lend`` with its ``tid``
      - No change, the burst already holds R
-   * - An urgent line waits for a ROB slot only
-     - Every normal ID whose bursts hold a slot
-     - ``lent`` set on those IDs until a burst of the ID leaves R, and set
-       again while the wait goes on
-     - ``rd_lend`` with each ``tid`` in turn
-     - The IDs are picked as urgent, and no urgent burst starts short
-       while one of their bursts that can start in full holds a slot
 
-The ROB registers ``hold_ids``, one bit per ID entry that holds a slot, and
-the split registers ``slot_wait``, set when the line of ``urgent_cur``, or
-the urgent line of ``normal_cur``, is held back by the slot rule alone. In
-the cycle after, every valid normal ID with a ``hold_ids`` bit is marked
-lent. The two registers keep the lend off the offer and pick paths, so the
-mark comes two cycles after the wait begins.
+The ROB slots that bursts of other IDs hold are no wait of an urgent read,
+because normal lines stay within their share (section 7.3). A normal ID is
+therefore never lent the class for the slots it holds, and it never takes R
+ahead of the urgent or lent bursts of its port.
 
 The AR event sends its ``rd_lend`` in the cycle after the AR enters the
-tables. The other lends set a bit per ID in ``owed``, and one owed ID is
-sent per cycle when no AR event sends, lowest entry first. The R event goes
-straight out when nothing is owed. An owed bit is cleared when its ID entry
+tables. An R event in the same cycle sets a bit per ID in ``owed``, and one
+owed ID is sent per cycle when no AR event sends, lowest entry first. The R
+event goes straight out when nothing is owed. An owed bit is cleared when its ID entry
 is freed, because the entry can then be given to another ID. ``rd_lend`` is
 registered inside the read queue, so it is compared at least one cycle after
 the port marks the ID. A line granted before the mark is then already in the
@@ -3083,11 +3112,12 @@ The changes between units are given in the table below.
      - Rewritten around the two tables and two cursors. ``cfg_i.qos`` is
        used for the class. ``burst_push``, ``burst_full`` and the ROB slot
        ports are replaced by the table and slot chain interface to
-       ``opd_rob``
+       ``opd_rob``. New parameter ``RobEntries`` for the reserve
    * - ``opd_rob``
      - Burst FIFO and head register replaced by the R pick. Allocation
        pointer replaced by a free vector. New ``slot_burst`` and
-       ``next_slot`` arrays. New output ``hold_ids_o`` toward the split
+       ``next_slot`` arrays. New input ``grant_urgent_i`` and output
+       ``normal_room_o`` for the normal share of the slots
    * - ``opd_port_arb``
      - Read class from ``rd_line.urgent``, which includes the urgent port.
        Passes ``tid`` and ``age`` into ``rq_ins``

@@ -5,8 +5,9 @@
 module opd_axi_rd_split
   import opd_pkg::*;
 #(
-    parameter int unsigned PortIdx = 0,
-    parameter int unsigned Bursts  = PortBursts
+    parameter int unsigned PortIdx    = 0,
+    parameter int unsigned RobEntries = RobDepth,
+    parameter int unsigned Bursts     = PortBursts
 ) (
     input logic     clk_i,
     // rst_ni also disables the assertions, which Verilator counts as a synchronous use
@@ -50,13 +51,14 @@ module opd_axi_rd_split
     input logic [BurstIdxW-1:0] r_burst_i,
     input logic                 r_starved_i,
     input logic                 r_lend_i,
-    input logic [  PortIds-1:0] hold_ids_i,
 
     // ROB slot allocation
     input  logic [    RobIdxW:0] rob_free_i,
+    input  logic                 rob_normal_room_i,
     input  logic [  RobIdxW-1:0] rob_slot_i,
     output logic                 grant_o,
     output logic [BurstIdxW-1:0] grant_burst_o,
+    output logic                 grant_urgent_o,
     output logic                 early_slot_valid_o,
     output logic [  RobIdxW-1:0] early_slot_o,
 
@@ -130,7 +132,6 @@ module opd_axi_rd_split
 
   // Burst entries
   logic           [   Bursts-1:0]                b_valid_q;
-  logic           [   Bursts-1:0]                b_queued_q;
   logic           [   Bursts-1:0][  PortIdW-1:0] b_tid_q;
   logic           [   Bursts-1:0][BurstIdxW-1:0] b_next_q;
   logic           [   Bursts-1:0]                b_has_next_q;
@@ -214,14 +215,12 @@ module opd_axi_rd_split
     assign normal_busy[e] = (normal_cnt_q[e] != '0);
   end
 
-  // A normal burst does not take an entry still named by the normal split
-  // FIFO, so each entry has at most one FIFO entry and a stale one names a
-  // free entry or an urgent burst
+  // A free entry is never on the split list, so either class can take it
   always_comb begin
     burst_free_any = 1'b0;
     burst_free_idx = '0;
     for (int b = Bursts - 1; b >= 0; b--) begin
-      if (!b_valid_q[b] && (in_urgent || !b_queued_q[b])) begin
+      if (!b_valid_q[b]) begin
         burst_free_any = 1'b1;
         burst_free_idx = BurstIdxW'(b);
       end
@@ -253,11 +252,10 @@ module opd_axi_rd_split
   // ===========================================================================
 
   logic                 fifo_empty;
-  logic                 fifo_full;
   logic                 fifo_push;
   logic                 fifo_pop;
+  logic                 fifo_unlink;
   logic [BurstIdxW-1:0] fifo_head;
-  logic                 fifo_live;
   logic                 ucur_valid_q;
   logic [BurstIdxW-1:0] ucur_q;
   logic [   Bursts-1:0] ucur_hot_q;
@@ -268,23 +266,23 @@ module opd_axi_rd_split
   logic                 ucur_live;
   logic                 ncur_live;
   logic                 ucur_skip;
-  logic                 ncur_skip;
 
-  // The head of the normal FIFO is registered with a one-hot copy
+  // The head of the normal list is registered with a one-hot copy
   logic [   Bursts-1:0] head_hot_q;
 
-  opd_burst_fifo #(
+  opd_burst_list #(
       .Bursts(Bursts)
   ) u_normal (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .push_i    (fifo_push),
-      .data_i    (new_burst),
-      .full_o    (fifo_full),
-      .pop_i     (fifo_pop),
-      .empty_o   (fifo_empty),
-      .head_o    (fifo_head),
-      .head_hot_o(head_hot_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (fifo_push),
+      .push_burst_i  (new_burst),
+      .pop_i         (fifo_pop),
+      .unlink_i      (fifo_unlink),
+      .unlink_burst_i(ucur_q),
+      .empty_o       (fifo_empty),
+      .head_o        (fifo_head),
+      .head_hot_o    (head_hot_q)
   );
 
   // Cursor fields by one-hot select
@@ -324,8 +322,6 @@ module opd_axi_rd_split
   // ID, so marking every split head is the same as looking up the head of
   // the burst's ID.
   logic [Bursts-1:0] split_head_vec;
-  logic [Bursts-1:0] queued_live_vec;
-  logic [Bursts-1:0] split_ready_vec;
   logic [Bursts-1:0] b_id_urgent;
 
   always_comb begin
@@ -341,24 +337,16 @@ module opd_axi_rd_split
     assign b_id_urgent[b] = id_urgent[b_tid_q[b]];
   end
 
-  assign queued_live_vec = b_valid_q & ~b_urgent_q;
-  assign split_ready_vec = queued_live_vec & ~b_split_done_q & split_head_vec;
-
-  // The FIFO head is split only as the oldest unsplit burst of its ID
-  // A FIFO entry goes stale when its burst was split by the urgent cursor and
-  // left R before the entry reached the head
-  assign fifo_live = !fifo_empty && ((queued_live_vec & head_hot_q) != '0);
-
-  assign ncur_live = !fifo_empty && ((split_ready_vec & head_hot_q) != '0) &&
+  // The list head is split only as the oldest unsplit burst of its ID
+  assign ncur_live = !fifo_empty && ((split_head_vec & head_hot_q) != '0) &&
                      !(ucur_valid_q && ((ucur_hot_q & head_hot_q) != '0));
-  assign ncur_skip = !fifo_empty && (!fifo_live || ((b_split_done_q & head_hot_q) != '0));
 
   // Urgent ID to split, lowest entry first
   always_comb begin
     upick_any = 1'b0;
     upick_idx = '0;
     for (int e = PortIds - 1; e >= 0; e--) begin
-      if (id_urgent[e] && split_any_q[e] && !(fifo_live && (split_head_q[e] == fifo_head))) begin
+      if (id_urgent[e] && split_any_q[e] && !(!fifo_empty && (split_head_q[e] == fifo_head))) begin
         upick_any = 1'b1;
         upick_idx = PortIdW'(e);
       end
@@ -398,13 +386,19 @@ module opd_axi_rd_split
 
   assign starved = r_starved_i;
 
-  function automatic logic slot_ok(logic urgent, logic on_r, logic [RobIdxW:0] free, logic starve);
+  // The urgent reserve keeps its share of the slots at a reduced ROB
+  localparam int unsigned UrgentSlots = RobEntries * RobUrgentRsv / RobDepth;
+
+  // A normal line needs room in the normal share, which the ROB counts by the
+  // class each slot was granted in
+  function automatic logic slot_ok(logic urgent, logic on_r, logic [RobIdxW:0] free, logic starve,
+                                   logic room);
     if (on_r && starve) begin
       return free != '0;
     end else if (urgent) begin
       return starve ? (free >= (RobIdxW + 1)'(2)) : (free != '0);
     end else begin
-      return free > (RobIdxW + 1)'(RobUrgentRsv);
+      return room && (free != '0);
     end
   endfunction
 
@@ -424,6 +418,7 @@ module opd_axi_rd_split
   // a change of the burst on R reaches the offer a cycle late.
   logic r_feed_q;
   logic r_keep;
+  logic n_on_r;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,40 +430,30 @@ module opd_axi_rd_split
 
   // A burst keeps the urgent class while it is on urgent_cur, also when its ID
   // stops being urgent, so that two normal bursts are never partly split
-  assign u_slot = slot_ok(1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved);
-  assign n_slot = slot_ok(
-      (b_id_urgent & head_hot_q) != '0, r_busy_i && (r_burst_i == fifo_head), rob_free_i, starved
+  assign u_slot = slot_ok(
+      1'b1, r_busy_i && (r_burst_i == ucur_q), rob_free_i, starved, rob_normal_room_i
   );
-  assign r_keep = r_feed_q && (rob_free_i <= (RobIdxW + 1)'(RobUrgentRsv));
+  assign n_on_r = r_busy_i && (r_burst_i == fifo_head);
+  assign n_slot = slot_ok(
+      (b_id_urgent & head_hot_q) != '0, n_on_r, rob_free_i, starved, rob_normal_room_i
+  );
+  assign r_keep = r_feed_q && (rob_free_i <= (RobIdxW + 1)'(UrgentSlots));
   assign u_ok = ucur_live && u_slot && !(r_keep && (r_burst_i != ucur_q));
   assign n_ok = ncur_live && n_slot && !(r_keep && (r_burst_i != fifo_head));
-
-  // An urgent line that waits only for a slot lends the class to the normal
-  // IDs that hold slots. Registered, so the lend adds no path into the offer.
-  logic slot_wait;
-  logic slot_wait_q;
-
-  assign slot_wait = (ucur_live && !u_slot) ||
-                     (ncur_live && ((b_id_urgent & head_hot_q) != '0) && !n_slot);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_wait_q <= 1'b0;
-    end else begin
-      slot_wait_q <= slot_wait;
-    end
-  end
 
   // A new burst with nothing ahead of it is offered as it enters the tables
   assign fresh_cls = in_urgent || ((hit_vec & id_urgent) != '0);
   assign fresh_ok = take && !in_decerr_q && ((hit_vec & split_any_q) == '0) &&
                     (in_urgent ? (!ucur_valid_q && !upick_any) : fifo_empty) &&
                     !ucur_live && !ncur_live && slot_ok(
-      fresh_cls, 1'b0, rob_free_i, starved
+      fresh_cls, 1'b0, rob_free_i, starved, rob_normal_room_i
   );
 
-  assign from_u = u_ok;
-  assign from_n = !u_ok && n_ok;
+  // The burst on R takes a free slot ahead of urgent_cur. Otherwise a normal
+  // burst on R loses each slot it frees to urgent_cur and falls to one line
+  // in flight, while the bursts that wait for R hold the rest.
+  assign from_u = u_ok && !(n_ok && n_on_r);
+  assign from_n = n_ok && (n_on_r || !u_ok);
   assign from_fresh = !u_ok && !n_ok && fresh_ok;
 
   // Source fields are read before the source is chosen, and the fields
@@ -532,6 +517,7 @@ module opd_axi_rd_split
   assign grant = offer_valid && offer_ready;
   assign grant_o = grant;
   assign grant_burst_o = offer_burst;
+  assign grant_urgent_o = offer_urgent;
 
   // ===========================================================================
   // Split events
@@ -540,7 +526,6 @@ module opd_axi_rd_split
   logic fresh_grant;
   logic fresh_done;
   logic u_finish;
-  logic n_finish;
   logic u_advance;
   logic n_advance;
   logic u_follow;
@@ -550,16 +535,18 @@ module opd_axi_rd_split
 
   // A finished burst moves the split head of its ID on
   assign u_finish = (grant && from_u && last_line) || ucur_skip;
-  assign n_finish = (grant && from_n && last_line) || ncur_skip;
   assign u_advance = (grant && from_u && last_line) ||
                      (ucur_skip && split_any_q[ucur_tid] && (split_head_q[ucur_tid] == ucur_q));
-  assign n_advance = (grant && from_n && last_line) ||
-                     (ncur_skip && fifo_live && split_any_q[ncur_tid] &&
-                      (split_head_q[ncur_tid] == fifo_head));
+  assign n_advance = grant && from_n && last_line;
   assign u_follow = u_finish && b_has_next_q[ucur_q] && id_urgent[ucur_tid];
 
-  assign fifo_push = take && !in_urgent && !(fresh_grant && last_line);
-  assign fifo_pop = n_finish;
+  // The normal list holds exactly the normal bursts with lines left to split.
+  // A burst leaves it when its last line is granted, from the head or, when
+  // the urgent cursor split it, from wherever it stands, so its entry is free
+  // for reuse once the burst leaves R.
+  assign fifo_push = take && !in_urgent && !fresh_done;
+  assign fifo_pop = n_advance;
+  assign fifo_unlink = grant && from_u && last_line && ((b_urgent_q & ucur_hot_q) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,16 +580,12 @@ module opd_axi_rd_split
   logic               lend_rise;
   logic [PortIdW-1:0] r_tid;
   logic [PortIds-1:0] done_vec;
-  logic [PortIds-1:0] hold_lend;
 
   assign done_tid = b_tid_q[r_done_burst_i];
   assign r_tid = b_tid_q[r_burst_i];
   assign lend_rise = r_lend_i && r_busy_i && !lent_q[r_tid] &&
                      !(r_done_i && (r_done_burst_i == r_burst_i));
   assign done_vec = r_done_i ? (PortIds'(1) << done_tid) : '0;
-
-  // Normal IDs that hold slots while an urgent line waits for one
-  assign hold_lend = slot_wait_q ? (hold_ids_i & id_valid_q & ~id_urgent & ~done_vec) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -637,22 +620,22 @@ module opd_axi_rd_split
           end
         end
 
-        // Class lent to the burst that holds R, or to a holder of slots
-        if ((lend_rise && (r_tid == PortIdW'(e))) || hold_lend[e]) begin
+        // Class lent to the burst that holds R
+        if (lend_rise && (r_tid == PortIdW'(e))) begin
           lent_q[e] <= 1'b1;
         end
 
-        // Split head. A DECERR burst can leave R while it is still the split
-        // head of its ID, so that moves the head on as well.
+        // Split head. A DECERR burst is on no list, so as split head it is
+        // passed in the next cycle, also when it leaves R in that cycle.
         head_moves = 1'b0;
-        head_from  = r_done_burst_i;
+        head_from  = split_head_q[e];
         if (u_advance && (ucur_tid == PortIdW'(e))) begin
           head_moves = 1'b1;
           head_from  = ucur_q;
         end else if (n_advance && (ncur_tid == PortIdW'(e))) begin
           head_moves = 1'b1;
           head_from  = fifo_head;
-        end else if (done_here && split_any_q[e] && (split_head_q[e] == r_done_burst_i)) begin
+        end else if (split_any_q[e] && b_split_done_q[split_head_q[e]]) begin
           head_moves = 1'b1;
         end
         if (head_moves) begin
@@ -692,7 +675,6 @@ module opd_axi_rd_split
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q      <= '0;
-      b_queued_q     <= '0;
       b_tid_q        <= '0;
       b_next_q       <= '0;
       b_has_next_q   <= '0;
@@ -730,10 +712,6 @@ module opd_axi_rd_split
         b_valid_q[r_done_burst_i] <= 1'b0;
       end
 
-      if (fifo_pop) begin
-        b_queued_q[fifo_head] <= 1'b0;
-      end
-
       // New burst, linked behind the youngest burst of its ID
       if (take) begin
         if (hit) begin
@@ -741,8 +719,6 @@ module opd_axi_rd_split
           b_has_next_q[tail_q[hit_idx]] <= 1'b1;
         end
         b_valid_q[new_burst] <= 1'b1;
-        b_queued_q[new_burst]     <= fifo_push || (b_queued_q[new_burst] &&
-                                                  !(fifo_pop && (fifo_head == new_burst)));
         b_tid_q[new_burst] <= new_tid;
         b_has_next_q[new_burst] <= 1'b0;
         b_urgent_q[new_burst] <= in_urgent;
@@ -776,7 +752,7 @@ module opd_axi_rd_split
 
   assign ar_lend  = take && in_urgent && hit;
   assign rise_now = lend_rise && !ar_lend && (owed_q == '0);
-  assign owed_new = hold_lend | ((lend_rise && !rise_now ? PortIds'(1) : '0) << r_tid);
+  assign owed_new = (lend_rise && !rise_now ? PortIds'(1) : '0) << r_tid;
   assign id_freed = (r_done_i && !b_has_next_q[r_done_burst_i]) ? done_vec : '0;
 
   always_comb begin
@@ -847,7 +823,7 @@ module opd_axi_rd_split
   end
 
   assign ar_hit = (ar_hit_vec != '0);
-  assign ar_burst_free = ar_urgent ? (b_valid_q != '1) : ((b_valid_q | b_queued_q) != '1);
+  assign ar_burst_free = (b_valid_q != '1);
   assign ar_burst_ok = ar_burst_free &&
                        (ar_urgent || (bursts_q < BurstCntW'(Bursts - UrgentBurstRsv)));
 
@@ -863,7 +839,7 @@ module opd_axi_rd_split
   // The starved rule is not known a cycle ahead, so an urgent line asks for two slots
   assign ar_cls = ar_urgent || ((ar_hit_vec & id_urgent) != '0);
   assign ar_slot_ok = ar_cls ? (rob_free_i >= (RobIdxW + 1)'(2)) :
-                               (rob_free_i > (RobIdxW + 1)'(RobUrgentRsv));
+                               (rob_normal_room_i && (rob_free_i != '0));
 
   assign early_load = ar_fire && split_idle && !ar_decerr && ar_burst_ok && ar_id_ok &&
                       ar_slot_ok && (!line_valid_q || rd_line_ready_i);
@@ -948,12 +924,16 @@ module opd_axi_rd_split
       b_valid_q
   )) == bursts_q);
 
-  // Each burst entry has at most one entry in the normal split FIFO
-  a_fifo_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !b_queued_q[new_burst]);
+  // The normal list head is a normal burst with lines left to split, and a
+  // burst leaves the list by its last line
+  a_list_head_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !fifo_empty |-> b_valid_q[fifo_head] && !b_urgent_q[fifo_head] &&
+                    !b_split_done_q[fifo_head]);
 
-  a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !fifo_full || fifo_pop);
+  a_list_split_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant && !from_fresh && last_line && !b_urgent_q[offer_burst] |-> fifo_pop || fifo_unlink);
 
   a_normal_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -993,17 +973,11 @@ module opd_axi_rd_split
   a_early_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_load |-> !offer_valid);
 
-  // A normal ID that holds a slot while an urgent line waits for one is lent
-  // the class, and every lend that raises an ID is owed a notice
+  // Every lend that raises an ID and is not sent at once is owed a notice
   for (genvar e = 0; e < PortIds; e++) begin : g_lend_chk
-    a_hold_lent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_wait_q && hold_ids_i[e] && id_valid_q[e] && !done_vec[e] |=> id_urgent[e]);
-
     a_lend_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_lend[e] || (lend_rise && !rise_now && (r_tid == PortIdW'(e))) |=>
-        owed_q[e] || !id_valid_q[e]);
+      lend_rise && !rise_now && (r_tid == PortIdW'(e)) |=> owed_q[e] || !id_valid_q[e]);
 
     a_owed_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q[e] |-> id_valid_q[e]);

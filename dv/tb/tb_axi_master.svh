@@ -29,10 +29,20 @@ class tb_axi_master;
   tb_axi_txn        r_paused;
   tb_axi_txn        admit_queue   [$];
 
-  // Buffer lines of the port, and the IDs lent the urgent class for their
-  // buffer lines with the first cycle of each lend
-  int               rob_lines          = 32;
-  longint           buffer_lent   [bit [7:0]];
+  // Read limits of the port, urgent and normal class
+  int               urgent_bursts      = 32;
+  int               normal_bursts      = 28;
+  int               urgent_ids         = 8;
+  int               normal_ids         = 7;
+
+  // AR refused while no read waits for the limits
+  bit               ar_live;
+  longint           ar_due;
+  longint           ar_late_first      = -1;
+  longint           ar_late_last;
+  string            ar_late_state;
+  longint           ar_late_max;
+  int               ar_late_count;
 
   // Driven values
   bit               ar_valid;
@@ -195,7 +205,6 @@ class tb_axi_master;
     r_holder    = null;
     r_paused    = null;
     admit_queue.delete();
-    buffer_lent.delete();
     reads_open  = 0;
     writes_open = 0;
     r_waiting   = 1'b0;
@@ -206,6 +215,7 @@ class tb_axi_master;
   // because a stopped controller never takes them and AXI forbids a VALID to
   // fall before its handshake. Reset releases the master.
   function void abandon();
+    end_ar_late();
     drop_all();
     frozen = 1'b1;
   endfunction
@@ -225,52 +235,6 @@ class tb_axi_master;
     return 1'b0;
   endfunction
 
-  function int unsent_lines(tb_axi_txn txn);
-    int lines;
-    lines = 0;
-    foreach (txn.segments[s]) if (txn.segments[s].last >= txn.rdata.size()) lines++;
-    return lines;
-  endfunction
-
-  // A line of an urgent or lent burst waits for a buffer line only while all
-  // but one buffer line are held, and a buffer line is held only by an unsent
-  // line of an entered burst. While both can be true, every normal ID with an
-  // unsent line is taken as lent, until a burst of that ID leaves R after the
-  // lend began. The port does not show which lines hold buffer lines, so the
-  // lend is taken wherever the AXI side cannot rule it out.
-  function void note_buffer_lend(longint now);
-    tb_axi_txn txn;
-    int        unsent;
-    int        left;
-    bit        waiting;
-    bit        holders[bit [7:0]];
-    if (!model.buffer_lend) return;
-    unsent  = 0;
-    waiting = 1'b0;
-    foreach (read_queue[i]) begin
-      txn = read_queue[i];
-      if (txn.t_entry < 0 || txn.t_entry > now || txn.decerr) continue;
-      left = unsent_lines(txn);
-      if (left == 0) continue;
-      unsent += left;
-      if (id_urgent(txn.id) || buffer_lent.exists(txn.id)) waiting = 1'b1;
-      if (!txn.urgent) holders[txn.id] = 1'b1;
-    end
-    if (waiting && unsent >= rob_lines) begin
-      foreach (holders[id]) if (!buffer_lent.exists(id)) buffer_lent[id] = now;
-    end
-    if (buffer_lent.num() == 0) return;
-
-    foreach (read_queue[i]) begin
-      txn = read_queue[i];
-      if (txn.t_entry < 0 || txn.t_entry > now || txn.t_buffer_lent >= 0) continue;
-      if (!buffer_lent.exists(txn.id)) continue;
-      txn.t_buffer_lent = now;
-      if (txn.t_lent < 0) txn.t_lent = now;
-      model.hit("read lent the class for the buffer lines of its ID");
-    end
-  endfunction
-
   function bit admits(tb_axi_txn txn);
     int bursts;
     bit held   [bit [7:0]];
@@ -282,14 +246,63 @@ class tb_axi_master;
       held[read_queue[i].id] = 1'b1;
       if (!read_queue[i].urgent) normal[read_queue[i].id] = 1'b1;
     end
-    if (txn.urgent) return bursts < 32 && (held.exists(txn.id) || held.num() < 8);
-    return bursts < 28 && (held.exists(txn.id) || held.num() < 7) &&
-        (normal.exists(txn.id) || normal.num() < 7);
+    if (txn.urgent)
+      return bursts < urgent_bursts && (held.exists(txn.id) || held.num() < urgent_ids);
+    return bursts < normal_bursts && (held.exists(txn.id) || held.num() < normal_ids) &&
+        (normal.exists(txn.id) || normal.num() < normal_ids);
+  endfunction
+
+  function string read_use();
+    int bursts;
+    bit held   [bit [7:0]];
+    bit normal [bit [7:0]];
+    bursts = 0;
+    foreach (read_queue[i]) begin
+      if (read_queue[i].t_entry < 0) continue;
+      bursts++;
+      held[read_queue[i].id] = 1'b1;
+      if (!read_queue[i].urgent) normal[read_queue[i].id] = 1'b1;
+    end
+    return $sformatf("%0d bursts, %0d IDs, %0d normal IDs in use", bursts, held.num(),
+                     normal.num());
+  endfunction
+
+  // A refusal ends at the handshake, or when AR falls or a read waits again
+  function void end_ar_late();
+    longint length;
+    if (ar_late_first < 0) return;
+    length = ar_late_last - ar_late_first + 1;
+    if (length > ar_late_max) ar_late_max = length;
+    ar_late_count++;
+    tb_log::error($sformatf(
+                  "port %0d: ARREADY low for %0d cycles from cycle %0d with no read waiting for the read limits (%s)",
+                  port,
+                  length,
+                  ar_late_first,
+                  ar_late_state
+                  ));
+    ar_late_first = -1;
+  endfunction
+
+  // ARREADY may be low only while a read waits for the limits. The design
+  // frees a burst before its last beat is seen on R, so the counts here are
+  // never below those of the design and the check is never early.
+  function void check_ar_ready(bit offered, bit ready, longint now);
+    bit late;
+    late = ar_live && offered && !ready && admit_queue.size() == 0 && now >= ar_due;
+    if (!late) begin
+      end_ar_late();
+      return;
+    end
+    if (ar_late_first < 0) begin
+      ar_late_first = now;
+      ar_late_state = {read_use(), ", AR ", ar_queue[0].text()};
+    end
+    ar_late_last = now;
   endfunction
 
   function void note_r_wait(tb_axi_txn txn, tb_axi_txn other);
     if (other == null || other.id == txn.id || id_urgent(other.id)) return;
-    if (buffer_lent.exists(other.id)) return;
     if (other.line_beats() > txn.beats_r_line) txn.beats_r_line = other.line_beats();
     if (other.len - other.rdata.size() > txn.beats_r_burst)
       txn.beats_r_burst = other.len - other.rdata.size();
@@ -309,8 +322,8 @@ class tb_axi_master;
   // Bound terms are taken when the burst enters the port tables
   function void enter(tb_axi_txn txn, longint now);
     tb_axi_txn other;
-    int        longest[bit [7:0]];
     txn.t_entry = now;
+    model.note_entry(txn);
     foreach (read_queue[i]) begin
       other = read_queue[i];
       if (other == txn || other.t_entry < 0) continue;
@@ -318,32 +331,24 @@ class tb_axi_master;
         txn.beats_old += other.len;
       end else if (id_urgent(other.id)) begin
         txn.beats_urgent += other.len;
-        txn.urgent_uids.push_back(other.uid);
       end else begin
-        if (!longest.exists(other.id) || longest[other.id] < other.len) longest[other.id] = other.len;
-        if (buffer_lent.exists(other.id)) begin
-          txn.beats_urgent += other.len;
-          txn.urgent_uids.push_back(other.uid);
-        end
+        txn.beats_normal += other.len;
       end
     end
-    foreach (longest[id]) txn.beats_normal += longest[id];
     note_r_wait(txn, r_holder);
     note_r_wait(txn, r_paused);
   endfunction
 
   // A normal burst that takes R may delay every read of another ID still waiting
   function void start_burst(tb_axi_txn txn);
-    r_holder        = txn;
-    txn.urgent_on_r = id_urgent(txn.id) || buffer_lent.exists(txn.id);
+    r_holder = txn;
     foreach (read_queue[i])
     if (read_queue[i].t_entry >= 0 && read_queue[i].rdata.size() == 0)
       note_r_wait(read_queue[i], txn);
   endfunction
 
   function bit may_interleave(tb_axi_txn txn, tb_axi_txn paused);
-    return !model.interleave_off[port] && txn.rdata.size() == 0 &&
-        (id_urgent(txn.id) || buffer_lent.exists(txn.id)) &&
+    return !model.interleave_off[port] && txn.rdata.size() == 0 && id_urgent(txn.id) &&
         paused.id != txn.id && paused.starts_line(paused.rdata.size());
   endfunction
 
@@ -388,7 +393,6 @@ class tb_axi_master;
     txn.stall_done = r_stalls;
     read_queue.delete(index);
     if (r_holder == txn) r_holder = null;
-    if (buffer_lent.exists(txn.id) && buffer_lent[txn.id] < now) buffer_lent.delete(txn.id);
     if (index != 0) model.hit("read passed an older read of another ID");
 
     found = 1'b0;
@@ -406,6 +410,7 @@ class tb_axi_master;
       waiting = admit_queue.find_first_index (item) with (item == txn);
       if (waiting.size() != 0) admit_queue.delete(waiting[0]);
       enter(txn, txn.t_addr + 1);
+      ar_due = now;
       model.hit("read completed before the limits admitted it");
     end
     model.on_read_done(txn, now - txn.t_addr - (r_stalls - txn.stall_mark));
@@ -415,6 +420,7 @@ class tb_axi_master;
       admitted            = admit_queue.pop_front();
       admitted.stall_mark = r_stalls;
       enter(admitted, now);
+      ar_due = now;
     end
   endfunction
 
@@ -424,15 +430,21 @@ class tb_axi_master;
     tb_axi_txn    txn;
     int           index;
     int           beat;
+    bit           ar_offered;
 
     rsp = vif.rsp;
     now = longint'(tb_log::cycle);
 
     if (!vif.rst_ni) begin
       check_quiet(rsp, "in reset");
-      if (!in_reset) drop_all();
+      if (!in_reset) begin
+        end_ar_late();
+        drop_all();
+      end
       in_reset = 1'b1;
       frozen   = 1'b0;
+      ar_live  = 1'b0;
+      ar_due   = 0;
       return;
     end
     if (frozen) return;
@@ -442,6 +454,7 @@ class tb_axi_master;
       check_quiet(rsp, "in the cycle after reset");
     end
     if (first_ready < 0 && (rsp.ar_ready || rsp.aw_ready || rsp.w_ready)) first_ready = now;
+    ar_offered = ar_valid;
 
     // Stable responses while stalled
     if (r_waiting && (!rsp.r_valid || rsp.r != last_rsp.r))
@@ -462,6 +475,7 @@ class tb_axi_master;
       txn.ref_running = model.refresh_running(txn, now);
       if (admit_queue.size() == 0 && admits(txn)) begin
         enter(txn, now + 1);
+        ar_due = now + 1;
       end else begin
         admit_queue.push_back(txn);
         model.hit("read waited for admission");
@@ -540,8 +554,6 @@ class tb_axi_master;
       end
       tb_log::note_progress();
     end
-    note_buffer_lend(now);
-
     // Read bounds leave out every cycle with RREADY low, also with no beat waiting
     r_waiting = rsp.r_valid && !r_ready;
     if (!r_ready) r_stalls++;
@@ -576,6 +588,8 @@ class tb_axi_master;
     b_waiting = rsp.b_valid && !b_ready;
     if (b_waiting) b_stalls++;
 
+    check_ar_ready(ar_offered, rsp.ar_ready, now);
+    if (rsp.ar_ready) ar_live = 1'b1;
     last_rsp = rsp;
   endfunction
 endclass

@@ -25,6 +25,7 @@ function automatic void finish_test();
                     master[p].writes_open
                     ));
   end
+  foreach (master[p]) master[p].end_ar_late();
   model_errors = u_phy.error_count();
   if (model_errors != 0) tb_log::error($sformatf("%0d device or PHY model errors", model_errors));
 
@@ -32,6 +33,10 @@ function automatic void finish_test();
            model.writes_checked, model.beats_checked);
   $display("RESULT max read latency %0d, max write latency %0d cycles", model.max_read_latency,
            model.max_write_latency);
+  if (model.read_margin_terms != "")
+    $display("RESULT least normal read margin %0d cycles, %0d against a bound of %0d: %s",
+             model.min_read_margin, model.read_margin_latency, model.read_margin_bound,
+             model.read_margin_terms);
   if (model.urgent_reads != 0)
     $display(
         "RESULT max urgent read latency %0d cycles over %0d reads",
@@ -447,10 +452,12 @@ endtask
 `include "tb_tests_bound_load.svh"
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_lend_hold.svh"
+`include "tb_tests_urgent_defer.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
 `include "tb_tests_bound_mix.svh"
 `include "tb_tests_aged_grant.svh"
+`include "tb_tests_admit.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -599,6 +606,10 @@ task automatic run_test(string name);
     "lend_bursts_full":       test_lend_bursts_full();
     "lend_split_order":       test_lend_split_order();
     "lend_queue_full":        test_lend_queue_full();
+    "urgent_defer":           test_urgent_defer("urgent_defer", 1'b0, 1);
+    "urgent_defer_ilo":       test_urgent_defer("urgent_defer_ilo", 1'b1, 1);
+    "urgent_defer_two":       test_urgent_defer("urgent_defer_two", 1'b0, 2);
+    "urgent_defer_narrow":    test_urgent_defer("urgent_defer_narrow", 1'b0, 1, 1'b1);
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
     "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     "upd_phy_hold":           test_upd_phy_hold();
@@ -610,6 +621,9 @@ task automatic run_test(string name);
     "bound_mix_backlog":      test_bound_mix_backlog(1'b0);
     "bound_mix_backlog_2r":   test_bound_mix_backlog(1'b1);
     "bound_mix_writes":       test_bound_mix_writes();
+    "admit_at_limit":         test_admit_at_limit();
+    "admit_lend_pairs":       test_admit_lend_pairs();
+    "admit_rand":             test_admit_rand();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

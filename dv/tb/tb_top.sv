@@ -81,6 +81,12 @@ module tb_top;
   localparam int unsigned ReadBursts = PortBursts;
 `endif
 
+  // Burst entries kept for urgent reads at every size
+  localparam int unsigned UrgentBursts = 4;
+
+  // Reorder-buffer lines that normal reads of a port can hold
+  localparam int unsigned NormalRobLines = RobEntries - RobEntries * 12 / 32;
+
   opd_top #(
       .RdqEntries(RdqEntries),
       .WrqEntries(WrqEntries),
@@ -288,11 +294,14 @@ module tb_top;
     rng           = new(64'(seed) * 64'd7919);
     map           = new();
     model         = new(map);
-    model.buffer_lend = !$test$plusargs("NO_BUFFER_LEND");
     traffic       = new(64'(seed) * 64'd104729 + 64'd3, model);
     apb           = new(apb_vif);
     foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
-    foreach (master[p]) master[p].rob_lines = RobEntries;
+    foreach (master[p]) begin
+      master[p].urgent_bursts = ReadBursts;
+      master[p].normal_bursts = ReadBursts - UrgentBursts;
+    end
+    model.normal_buffer_lines = NormalRobLines;
     tb_ecc::init();
     env_ready = 1'b1;
 
