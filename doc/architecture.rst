@@ -2700,13 +2700,18 @@ The ID table has ``PortIds`` entries. The fields of an entry are given below.
    * - ``normal_cnt``
      - 6
      - Outstanding normal bursts of the ID
+   * - ``usplit_cnt``
+     - 6
+     - Urgent bursts of the ID with lines left to split
    * - ``lent``
      - 1
      - The ID is promoted by a waiting urgent burst of another ID (section
        7.5)
 
-The ID is urgent while ``urgent_cnt`` is non-zero or ``lent`` is set. Every
-line of an urgent ID is split, queued and picked for R in the urgent class.
+The ID is urgent on R while ``urgent_cnt`` is non-zero or ``lent`` is set.
+The split takes a burst in the urgent class only while ``usplit_cnt`` is
+non-zero or ``lent`` is set, so the burst is an urgent one or an older burst
+that an urgent burst of its ID lends its class to (section 7.3).
 An entry counts as a normal ID while ``normal_cnt`` is non-zero. A normal
 burst that would raise the number of normal IDs to eight waits, also when it
 hits an entry that holds only urgent bursts, so the eighth entry stays free
@@ -2782,15 +2787,29 @@ list, which holds the normal bursts with lines left to split in entry order,
 and ``urgent_cur`` is a burst index with a valid bit. A cursor stays on its
 burst until every line of it has a slot, so at most one normal burst and one
 urgent burst are partly split at a time. ``normal_cur`` splits its burst only
-while that burst is the ``split_head`` of its ID and not on ``urgent_cur``. A
-free ``urgent_cur`` takes the ``split_head`` of an urgent ID, lowest entry
-first, unless that burst is at the list head. A cursor that finishes a burst of an urgent ID follows
-``next`` in the following cycle without the pick, so a stream of bursts of
-one urgent ID keeps one line per cycle. When ``normal_cur`` holds a burst
-whose ID becomes urgent, that burst stays on ``normal_cur`` and its lines are
-offered as urgent. A burst on ``urgent_cur`` keeps the urgent class until its
-split ends, also when its ID stops being urgent, because two partly split
-bursts in the normal share could each wait for the other's slots.
+while that burst is the ``split_head`` of its ID and not on ``urgent_cur``. The
+candidates of ``urgent_cur`` are the ``split_head`` bursts of the IDs that
+have an urgent burst left to split or are lent the class, except the burst at
+the list head. A free ``urgent_cur`` takes the candidate that entered the
+tables first. The pick is one AND-OR across the 32 burst entries on the age
+matrix of the ROB (section 7.4) and the candidate vector, both registers. In
+the cycle in which ``urgent_cur`` finishes a burst, the same pick runs
+without that burst and with its ``next`` burst, when its ID still has an
+urgent burst to split, and loads the winner. A stream of bursts of one
+urgent ID thus keeps one line per cycle while no older candidate waits, and
+an urgent read waits in the split only for urgent and lent bursts that
+entered before it.
+
+A normal burst that entered behind the last urgent burst of its ID is not a
+candidate and is split from the normal list in the normal share, although
+its ID stays urgent on R until that urgent burst has left R. Split in the
+urgent class, it would keep reserved slots after its ID became normal and
+wait with them for a normal burst on R, while the urgent reads of the port
+found no slot. When ``normal_cur`` holds a burst whose ID gets an urgent
+burst to split behind it, that burst stays on ``normal_cur`` and its lines
+are offered as urgent. A burst on ``urgent_cur`` keeps the urgent class
+until its split ends, also when the lend of its ID ends, because two partly
+split bursts in the normal share could each wait for the other's slots.
 
 The normal split list is doubly linked through the ``list_next`` and
 ``list_prev`` fields of the burst entries, with the head and tail in
@@ -2953,7 +2972,17 @@ of its current line, the sequencer parks the normal burst (its burst, slot,
 address and beat count) and loads the urgent burst in place of the next
 beat. At the last beat of the urgent burst it loads another urgent
 ``next_id`` or resumes the parked burst, so normal bursts never interleave
-with each other. A grant for the parked burst while it waits for its next
+with each other.
+
+An urgent ``next_id`` that does not start short passes an urgent or lent
+burst on R in the same way when its ``r_head`` burst entered the tables
+before the burst on R. The registered pick carries this order as
+``pick_first_q``, formed from the age matrix, and drops it when R changes
+hands in the pick cycle, which delays the pass by a cycle. A parked urgent
+burst resumes at the last beat of the burst that passed it, and an older
+urgent ``next_id`` passes it again at its next line end. A burst that has
+passed another is not passed in turn, because one burst is parked at a time,
+so an urgent read can still wait for the rest of such a burst. A grant for the parked burst while it waits for its next
 slot is kept with the parked state. ``QOS.interleave_off`` has one bit per
 port that disables the interleave, and the lend by the R event of section
 7.5 is used only while it is set.
@@ -2977,8 +3006,9 @@ register instead, because the RAM cannot read a word in its write cycle.
 7.5 Urgent reads and class lending
 ----------------------------------
 
-An urgent read waits for two things only: the older bursts of its own ID and
-the end of a burst of another ID that already holds R. Both are promoted to
+An urgent read waits for the older bursts of its own ID, the older urgent
+and lent bursts of other IDs of its port, and the end of a line of a burst of
+another ID that already holds R. Both are promoted to
 the urgent class by one mechanism. The port drives ``rd_lend`` (valid, port, ``tid``) to the read
 queue, at most one per port and cycle. Every read-queue entry with that port
 and ``tid`` sets its ``lent_q`` flag, and its age class becomes urgent when
@@ -2997,8 +3027,9 @@ The table below lists what is promoted, by which event, and where.
      - ROB
    * - Urgent AR whose ID hits an outstanding ID
      - Every older burst of that ID
-     - ``urgent_cnt`` makes the ID urgent, so its unsplit lines are offered
-       urgent and take reserved slots
+     - ``usplit_cnt`` makes the ID a candidate of ``urgent_cur``, so the
+       unsplit lines of those bursts are offered urgent and take reserved
+       slots
      - ``rd_lend`` with the ``tid``
      - The ID is picked first for R
    * - Complete urgent ID waits while another burst holds R, that burst
@@ -3009,7 +3040,8 @@ The table below lists what is promoted, by which event, and where.
      - No change, the burst already holds R
 
 The ROB slots that bursts of other IDs hold are no wait of an urgent read,
-because normal lines stay within their share (section 7.3). A normal ID is
+because normal lines stay within their share, and only urgent bursts and the
+older bursts that they lend their class to take the reserve (section 7.3). A normal ID is
 therefore never lent the class for the slots it holds, and it never takes R
 ahead of the urgent or lent bursts of its port.
 

@@ -103,6 +103,7 @@ module opd_axi_port
   logic                                        early_slot_valid;
   logic        [   RobIdxW-1:0]                early_slot;
   opd_axi_r_t                                  r;
+  logic        [ReadBursts-1:0]                older            [ReadBursts];
   logic                                        r_valid;
 
   opd_axi_rd_split #(
@@ -135,6 +136,7 @@ module opd_axi_port
       .r_burst_i         (r_burst),
       .r_starved_i       (r_starved),
       .r_lend_i          (r_lend),
+      .older_i           (older),
       .rob_free_i        (rob_free),
       .rob_normal_room_i (rob_normal_room),
       .rob_slot_i        (rob_slot),
@@ -182,6 +184,7 @@ module opd_axi_port
       .r_burst_o         (r_burst),
       .r_starved_o       (r_starved),
       .r_lend_o          (r_lend),
+      .older_o           (older),
       .rret_i            (rret_i),
       .rret_next_valid_i (rret_next_valid_i),
       .rret_next_i       (rret_next_i),

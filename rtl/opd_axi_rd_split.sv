@@ -51,6 +51,8 @@ module opd_axi_rd_split
     input logic [BurstIdxW-1:0] r_burst_i,
     input logic                 r_starved_i,
     input logic                 r_lend_i,
+    // older_i[b][c] is set when burst c entered before burst b
+    input logic [   Bursts-1:0] older_i       [Bursts],
 
     // ROB slot allocation
     input  logic [    RobIdxW:0] rob_free_i,
@@ -129,6 +131,8 @@ module opd_axi_rd_split
   logic           [  PortIds-1:0][     CntW-1:0] normal_cnt_q;
   logic           [  PortIds-1:0]                lent_q;
   logic           [  PortIds-1:0]                id_urgent;
+  logic           [  PortIds-1:0][     CntW-1:0] usplit_cnt_q;
+  logic           [  PortIds-1:0]                split_urgent;
 
   // Burst entries
   logic           [   Bursts-1:0]                b_valid_q;
@@ -147,8 +151,14 @@ module opd_axi_rd_split
   logic           [BurstCntW-1:0]                bursts_q;
   logic           [     AgeW-1:0]                now_q;
 
+  // An ID is urgent on R while it has an urgent burst outstanding. The split
+  // takes a burst in the urgent class only while an urgent burst of its ID is
+  // still unsplit, so the burst is that one or older and lent. A younger normal
+  // burst stays normal, because it would keep its reserved slots after the
+  // urgent burst leaves R.
   for (genvar e = 0; e < PortIds; e++) begin : g_id_urgent
-    assign id_urgent[e] = (urgent_cnt_q[e] != '0) || lent_q[e];
+    assign id_urgent[e]    = (urgent_cnt_q[e] != '0) || lent_q[e];
+    assign split_urgent[e] = (usplit_cnt_q[e] != '0) || lent_q[e];
   end
 
   // ===========================================================================
@@ -260,7 +270,6 @@ module opd_axi_rd_split
   logic [BurstIdxW-1:0] ucur_q;
   logic [   Bursts-1:0] ucur_hot_q;
   logic                 upick_any;
-  logic [  PortIdW-1:0] upick_idx;
   logic [  PortIdW-1:0] ucur_tid;
   logic [  PortIdW-1:0] ncur_tid;
   logic                 ucur_live;
@@ -334,24 +343,55 @@ module opd_axi_rd_split
   end
 
   for (genvar b = 0; b < Bursts; b++) begin : g_burst_view
-    assign b_id_urgent[b] = id_urgent[b_tid_q[b]];
+    assign b_id_urgent[b] = split_urgent[b_tid_q[b]];
   end
 
   // The list head is split only as the oldest unsplit burst of its ID
   assign ncur_live = !fifo_empty && ((split_head_vec & head_hot_q) != '0) &&
                      !(ucur_valid_q && ((ucur_hot_q & head_hot_q) != '0));
 
-  // Urgent ID to split, lowest entry first
+  // Some urgent ID waits for the urgent cursor
   always_comb begin
     upick_any = 1'b0;
-    upick_idx = '0;
-    for (int e = PortIds - 1; e >= 0; e--) begin
-      if (id_urgent[e] && split_any_q[e] && !(!fifo_empty && (split_head_q[e] == fifo_head))) begin
+    for (int e = 0; e < PortIds; e++) begin
+      if (split_urgent[e] && split_any_q[e] && !(!fifo_empty && (split_head_q[e] == fifo_head))) begin
         upick_any = 1'b1;
-        upick_idx = PortIdW'(e);
       end
     end
   end
+
+  // Urgent split in entry order. The candidates are the split heads of the
+  // urgent IDs that are not at the normal list head, and the cursor takes the
+  // one that entered first. When the cursor finishes its burst, the pick of
+  // that cycle replaces it by the next burst of its ID if the ID still has an
+  // urgent burst to split.
+  logic [   Bursts-1:0] list_head;
+  logic [   Bursts-1:0] ucand;
+  logic [   Bursts-1:0] ucand_after;
+  logic [   Bursts-1:0] ucand_sel;
+  logic [   Bursts-1:0] usucc;
+  logic                 ucur_more;
+  logic [   Bursts-1:0] uwin;
+  logic                 uwin_any;
+  logic [BurstIdxW-1:0] uwin_idx;
+
+  assign list_head = fifo_empty ? '0 : head_hot_q;
+  assign ucand = split_head_vec & b_id_urgent & ~b_split_done_q & ~list_head;
+  assign ucur_more = lent_q[ucur_tid] ||
+                     (usplit_cnt_q[ucur_tid] > CntW'((b_urgent_q & ucur_hot_q) != '0));
+  assign usucc = (b_has_next_q[ucur_q] && ucur_more) ? (Bursts'(1) << b_next_q[ucur_q]) : '0;
+  assign ucand_after = (ucand & ~ucur_hot_q) | (usucc & ~b_split_done_q & ~list_head);
+  assign ucand_sel = ucur_valid_q ? ucand_after : ucand;
+
+  always_comb begin
+    uwin_idx = '0;
+    for (int b = 0; b < Bursts; b++) begin
+      uwin[b] = ucand_sel[b] && ((ucand_sel & older_i[b]) == '0);
+      uwin_idx |= BurstIdxW'(b) & {BurstIdxW{uwin[b]}};
+    end
+  end
+
+  assign uwin_any = (ucand_sel != '0);
 
   // ===========================================================================
   // Line offer
@@ -442,7 +482,7 @@ module opd_axi_rd_split
   assign n_ok = ncur_live && n_slot && !(r_keep && (r_burst_i != fifo_head));
 
   // A new burst with nothing ahead of it is offered as it enters the tables
-  assign fresh_cls = in_urgent || ((hit_vec & id_urgent) != '0);
+  assign fresh_cls = in_urgent || ((hit_vec & split_urgent) != '0);
   assign fresh_ok = take && !in_decerr_q && ((hit_vec & split_any_q) == '0) &&
                     (in_urgent ? (!ucur_valid_q && !upick_any) : fifo_empty) &&
                     !ucur_live && !ncur_live && slot_ok(
@@ -528,7 +568,6 @@ module opd_axi_rd_split
   logic u_finish;
   logic u_advance;
   logic n_advance;
-  logic u_follow;
 
   assign fresh_grant = grant && from_fresh;
   assign fresh_done = in_decerr_q || (fresh_grant && last_line);
@@ -538,7 +577,6 @@ module opd_axi_rd_split
   assign u_advance = (grant && from_u && last_line) ||
                      (ucur_skip && split_any_q[ucur_tid] && (split_head_q[ucur_tid] == ucur_q));
   assign n_advance = grant && from_n && last_line;
-  assign u_follow = u_finish && b_has_next_q[ucur_q] && id_urgent[ucur_tid];
 
   // The normal list holds exactly the normal bursts with lines left to split.
   // A burst leaves it when its last line is granted, from the head or, when
@@ -556,14 +594,16 @@ module opd_axi_rd_split
     end else begin
       if (ucur_valid_q) begin
         if (u_finish) begin
-          ucur_valid_q <= u_follow;
-          ucur_q       <= b_next_q[ucur_q];
-          ucur_hot_q   <= Bursts'(1) << b_next_q[ucur_q];
+          ucur_valid_q <= uwin_any;
+          if (uwin_any) begin
+            ucur_q     <= uwin_idx;
+            ucur_hot_q <= uwin;
+          end
         end
-      end else if (upick_any) begin
+      end else if (uwin_any) begin
         ucur_valid_q <= 1'b1;
-        ucur_q       <= split_head_q[upick_idx];
-        ucur_hot_q   <= Bursts'(1) << split_head_q[upick_idx];
+        ucur_q       <= uwin_idx;
+        ucur_hot_q   <= uwin;
       end else if (fresh_grant && in_urgent && !last_line) begin
         ucur_valid_q <= 1'b1;
         ucur_q       <= new_burst;
@@ -587,6 +627,11 @@ module opd_axi_rd_split
                      !(r_done_i && (r_done_burst_i == r_burst_i));
   assign done_vec = r_done_i ? (PortIds'(1) << done_tid) : '0;
 
+  // The last line of an urgent burst leaves the split
+  logic urgent_split_end;
+
+  assign urgent_split_end = grant && !from_fresh && last_line && b_urgent_q[offer_burst];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       id_valid_q   <= '0;
@@ -597,6 +642,7 @@ module opd_axi_rd_split
       tail_q       <= '0;
       urgent_cnt_q <= '0;
       normal_cnt_q <= '0;
+      usplit_cnt_q <= '0;
       lent_q       <= '0;
     end else begin
       for (int e = 0; e < PortIds; e++) begin
@@ -668,6 +714,8 @@ module opd_axi_rd_split
                            CntW'(done_here && b_urgent_q[r_done_burst_i]);
         normal_cnt_q[e] <= normal_cnt_q[e] + CntW'(new_here && !in_urgent) -
                            CntW'(done_here && !b_urgent_q[r_done_burst_i]);
+        usplit_cnt_q[e] <= usplit_cnt_q[e] + CntW'(new_here && in_urgent && !fresh_done) -
+                           CntW'(urgent_split_end && (b_tid_q[offer_burst] == PortIdW'(e)));
       end
     end
   end
@@ -837,7 +885,7 @@ module opd_axi_rd_split
   end
 
   // The starved rule is not known a cycle ahead, so an urgent line asks for two slots
-  assign ar_cls = ar_urgent || ((ar_hit_vec & id_urgent) != '0);
+  assign ar_cls = ar_urgent || ((ar_hit_vec & split_urgent) != '0);
   assign ar_slot_ok = ar_cls ? (rob_free_i >= (RobIdxW + 1)'(2)) :
                                (rob_normal_room_i && (rob_free_i != '0));
 
@@ -882,7 +930,7 @@ module opd_axi_rd_split
         if (rd_line_ready_i) begin
           line_valid_q <= 1'b0;
         end
-        if ((offer_valid && offer.urgent) || id_urgent[line_q.tid]) begin
+        if ((offer_valid && offer.urgent) || split_urgent[line_q.tid]) begin
           line_q.urgent <= 1'b1;
         end
       end
@@ -952,6 +1000,25 @@ module opd_axi_rd_split
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant && !from_fresh |->
       split_any_q[b_tid_q[offer_burst]] && (split_head_q[b_tid_q[offer_burst]] == offer_burst));
+
+  // Unsplit urgent bursts of each ID
+  for (genvar e = 0; e < PortIds; e++) begin : g_usplit_chk
+    logic [Bursts-1:0] usplit_vec;
+    for (genvar b = 0; b < Bursts; b++) begin : g_vec
+      assign usplit_vec[b] = b_valid_q[b] && b_urgent_q[b] && !b_split_done_q[b] &&
+                             (b_tid_q[b] == PortIdW'(e));
+    end
+    a_usplit_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) usplit_cnt_q[e] == CntW'($countones(
+        usplit_vec
+    )));
+  end
+
+  // The urgent cursor takes the candidate that entered first
+  a_ucur_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ucur_valid_q && uwin_any |-> $onehot(
+      uwin
+  ));
 
   // One-hot copy of the urgent cursor
   a_ucur_hot :

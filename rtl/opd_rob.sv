@@ -52,6 +52,9 @@ module opd_rob
     output logic                 r_starved_o,
     output logic                 r_lend_o,
 
+    // Entry order of the bursts for the urgent split
+    output logic [Bursts-1:0] older_o[Bursts],
+
     // Returned lines
     // Address, correctable flags and write index are not needed by a port
     // verilator lint_off UNUSEDSIGNAL
@@ -142,6 +145,8 @@ module opd_rob
       end
     end
   end
+
+  assign older_o = older_q;
 
   // ===========================================================================
   // Slot state
@@ -264,6 +269,7 @@ module opd_rob
   logic   [  PortIdW-1:0] pick_tid_q;
   logic                   pick_urgent_q;
   logic                   pick_short_q;
+  logic                   pick_first_q;
 
   // An ID loaded in this cycle is masked, because the pick is used a cycle later
   always_comb begin
@@ -278,6 +284,20 @@ module opd_rob
   // A burst that starts short of its lines stalls R between them
   for (genvar e = 0; e < PortIds; e++) begin : g_short
     assign short[e] = !full_ok[r_head_i[e]];
+  end
+
+  // Head bursts that entered before the burst on R, from registers only
+  logic [ Bursts-1:0] before_cur;
+  logic [PortIds-1:0] head_first;
+
+  always_comb begin
+    before_cur = '0;
+    for (int b = 0; b < Bursts; b++) begin
+      before_cur |= older_q[b] & {Bursts{cur_hot_q[b]}};
+    end
+    for (int e = 0; e < PortIds; e++) begin
+      head_first[e] = before_cur[r_head_i[e]];
+    end
   end
 
   // Urgent IDs first, then bursts that can send all their held lines at full
@@ -310,11 +330,13 @@ module opd_rob
       pick_tid_q    <= '0;
       pick_urgent_q <= 1'b0;
       pick_short_q  <= 1'b0;
+      pick_first_q  <= 1'b0;
     end else begin
       pick_valid_q  <= pick_any;
       pick_tid_q    <= pick_idx;
       pick_urgent_q <= id_urgent_i[pick_idx];
       pick_short_q  <= short[pick_idx];
+      pick_first_q  <= head_first[pick_idx] && !load && !resume;
     end
   end
 
@@ -381,9 +403,15 @@ module opd_rob
   end
 
   // An urgent burst takes R from a normal burst between two of its lines, and
-  // the normal burst resumes after the last urgent beat
-  assign preempt = interleave_i && cur_valid_q && !id_urgent_i[cur_tid_q] && !line_open_q &&
-                   !park_valid_q && pick_ok && pick_urgent_q;
+  // the normal burst resumes after the last urgent beat. An urgent burst that
+  // holds all its lines also passes an urgent or lent burst that entered after
+  // it. pick_first_q is cleared when R changes hands in the pick cycle, so a
+  // stale order only delays the pass by a cycle.
+  logic cur_urgent;
+
+  assign cur_urgent = id_urgent_i[cur_tid_q];
+  assign preempt = interleave_i && cur_valid_q && !line_open_q && !park_valid_q && pick_ok &&
+                   pick_urgent_q && (!cur_urgent || (pick_first_q && !pick_short_q));
 
   always_comb begin
     load       = 1'b0;
@@ -394,7 +422,8 @@ module opd_rob
       load = 1'b1;
     end else if (park_valid_q) begin
       if (burst_done) begin
-        if (pick_ok && pick_urgent_q) begin
+        // A parked urgent burst goes on first, and an older one passes it again
+        if (pick_ok && pick_urgent_q && !id_urgent_i[park_tid_q]) begin
           load = 1'b1;
         end else begin
           resume = 1'b1;
@@ -937,10 +966,11 @@ module opd_rob
       cur_q
   ));
 
-  // Only urgent bursts pass a parked normal burst
+  // Only urgent bursts pass, and an urgent burst only when it entered first
   a_preempt_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    preempt |-> !id_urgent_i[cur_tid_q] && !line_open_q);
+    preempt |-> !line_open_q && pick_urgent_q &&
+                (!id_urgent_i[cur_tid_q] || older_q[cur_q][r_head_i[pick_tid_q]]));
 
   a_parked_by_urgent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q && load |-> pick_urgent_q);
