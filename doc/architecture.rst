@@ -2702,7 +2702,7 @@ The ID table has ``PortIds`` entries. The fields of an entry are given below.
      - Outstanding normal bursts of the ID
    * - ``usplit_cnt``
      - 6
-     - Urgent bursts of the ID with lines left to split
+     - Urgent bursts of the ID that ``split_head`` has not yet passed
    * - ``lent``
      - 1
      - The ID is promoted by a waiting urgent burst of another ID (section
@@ -2789,9 +2789,10 @@ burst until every line of it has a slot, so at most one normal burst and one
 urgent burst are partly split at a time. ``normal_cur`` splits its burst only
 while that burst is the ``split_head`` of its ID and not on ``urgent_cur``. The
 candidates of ``urgent_cur`` are the ``split_head`` bursts of the IDs that
-have an urgent burst left to split or are lent the class, except the burst at
-the list head. A free ``urgent_cur`` takes the candidate that entered the
-tables first. The pick is one AND-OR across the 32 burst entries on the age
+have an urgent burst at or behind ``split_head`` (``usplit_cnt``, which also
+counts a DECERR burst until the head passes it) or are lent the class. A free
+``urgent_cur`` takes the candidate that entered the tables first, also when
+it is the list head, which ``normal_cur`` then leaves to it. The pick is one AND-OR across the 32 burst entries on the age
 matrix of the ROB (section 7.4) and the candidate vector, both registers. In
 the cycle in which ``urgent_cur`` finishes a burst, the same pick runs
 without that burst and with its ``next`` burst, when its ID still has an

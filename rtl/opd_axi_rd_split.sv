@@ -153,9 +153,10 @@ module opd_axi_rd_split
 
   // An ID is urgent on R while it has an urgent burst outstanding. The split
   // takes a burst in the urgent class only while an urgent burst of its ID is
-  // still unsplit, so the burst is that one or older and lent. A younger normal
-  // burst stays normal, because it would keep its reserved slots after the
-  // urgent burst leaves R.
+  // at or behind the split head, so the burst is that one or older and lent. A
+  // younger normal burst stays normal, because it would keep its reserved
+  // slots after the urgent burst leaves R. A DECERR burst counts until the
+  // split head passes it.
   for (genvar e = 0; e < PortIds; e++) begin : g_id_urgent
     assign id_urgent[e]    = (urgent_cnt_q[e] != '0) || lent_q[e];
     assign split_urgent[e] = (usplit_cnt_q[e] != '0) || lent_q[e];
@@ -354,18 +355,17 @@ module opd_axi_rd_split
   always_comb begin
     upick_any = 1'b0;
     for (int e = 0; e < PortIds; e++) begin
-      if (split_urgent[e] && split_any_q[e] && !(!fifo_empty && (split_head_q[e] == fifo_head))) begin
+      if (split_urgent[e] && split_any_q[e]) begin
         upick_any = 1'b1;
       end
     end
   end
 
   // Urgent split in entry order. The candidates are the split heads of the
-  // urgent IDs that are not at the normal list head, and the cursor takes the
-  // one that entered first. When the cursor finishes its burst, the pick of
-  // that cycle replaces it by the next burst of its ID if the ID still has an
-  // urgent burst to split.
-  logic [   Bursts-1:0] list_head;
+  // urgent IDs, and the cursor takes the one that entered first, also when it
+  // is the normal list head, which normal_cur then leaves. When the cursor
+  // finishes its burst, the pick of that cycle replaces it by the next burst
+  // of its ID if the ID still has an urgent burst to split.
   logic [   Bursts-1:0] ucand;
   logic [   Bursts-1:0] ucand_after;
   logic [   Bursts-1:0] ucand_sel;
@@ -375,12 +375,11 @@ module opd_axi_rd_split
   logic                 uwin_any;
   logic [BurstIdxW-1:0] uwin_idx;
 
-  assign list_head = fifo_empty ? '0 : head_hot_q;
-  assign ucand = split_head_vec & b_id_urgent & ~b_split_done_q & ~list_head;
+  assign ucand = split_head_vec & b_id_urgent & ~b_split_done_q;
   assign ucur_more = lent_q[ucur_tid] ||
                      (usplit_cnt_q[ucur_tid] > CntW'((b_urgent_q & ucur_hot_q) != '0));
   assign usucc = (b_has_next_q[ucur_q] && ucur_more) ? (Bursts'(1) << b_next_q[ucur_q]) : '0;
-  assign ucand_after = (ucand & ~ucur_hot_q) | (usucc & ~b_split_done_q & ~list_head);
+  assign ucand_after = (ucand & ~ucur_hot_q) | (usucc & ~b_split_done_q);
   assign ucand_sel = ucur_valid_q ? ucand_after : ucand;
 
   always_comb begin
@@ -627,11 +626,6 @@ module opd_axi_rd_split
                      !(r_done_i && (r_done_burst_i == r_burst_i));
   assign done_vec = r_done_i ? (PortIds'(1) << done_tid) : '0;
 
-  // The last line of an urgent burst leaves the split
-  logic urgent_split_end;
-
-  assign urgent_split_end = grant && !from_fresh && last_line && b_urgent_q[offer_burst];
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       id_valid_q   <= '0;
@@ -651,6 +645,7 @@ module opd_axi_rd_split
         logic                 hit_here;
         logic                 head_moves;
         logic [BurstIdxW-1:0] head_from;
+        logic                 on_chain;
 
         done_here = r_done_i && (done_tid == PortIdW'(e));
         new_here  = take && (new_tid == PortIdW'(e));
@@ -684,6 +679,10 @@ module opd_axi_rd_split
         end else if (split_any_q[e] && b_split_done_q[split_head_q[e]]) begin
           head_moves = 1'b1;
         end
+        // The new burst is reached by the split head, or is the head itself
+        on_chain = !fresh_done ||
+                   (hit_here && split_any_q[e] && !(head_moves && !b_has_next_q[head_from]));
+
         if (head_moves) begin
           if (b_has_next_q[head_from]) begin
             split_head_q[e] <= b_next_q[head_from];
@@ -714,8 +713,8 @@ module opd_axi_rd_split
                            CntW'(done_here && b_urgent_q[r_done_burst_i]);
         normal_cnt_q[e] <= normal_cnt_q[e] + CntW'(new_here && !in_urgent) -
                            CntW'(done_here && !b_urgent_q[r_done_burst_i]);
-        usplit_cnt_q[e] <= usplit_cnt_q[e] + CntW'(new_here && in_urgent && !fresh_done) -
-                           CntW'(urgent_split_end && (b_tid_q[offer_burst] == PortIdW'(e)));
+        usplit_cnt_q[e] <= usplit_cnt_q[e] + CntW'(new_here && in_urgent && on_chain) -
+                           CntW'(head_moves && b_urgent_q[head_from]);
       end
     end
   end
@@ -1001,7 +1000,8 @@ module opd_axi_rd_split
     grant && !from_fresh |->
       split_any_q[b_tid_q[offer_burst]] && (split_head_q[b_tid_q[offer_burst]] == offer_burst));
 
-  // Unsplit urgent bursts of each ID
+  // Urgent bursts not yet passed by the split head: at least the unsplit ones,
+  // at most the outstanding ones
   for (genvar e = 0; e < PortIds; e++) begin : g_usplit_chk
     logic [Bursts-1:0] usplit_vec;
     for (genvar b = 0; b < Bursts; b++) begin : g_vec
@@ -1009,9 +1009,9 @@ module opd_axi_rd_split
                              (b_tid_q[b] == PortIdW'(e));
     end
     a_usplit_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) usplit_cnt_q[e] == CntW'($countones(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (usplit_cnt_q[e] >= CntW'($countones(
         usplit_vec
-    )));
+    ))) && (usplit_cnt_q[e] <= urgent_cnt_q[e]));
   end
 
   // The urgent cursor takes the candidate that entered first
