@@ -614,7 +614,14 @@ of another ID on R, with two exceptions. A normal burst on R is not interrupted 
 another normal burst, so a read whose lines are all in waits while R carries a
 burst of another ID. An urgent read waits for older urgent reads of other IDs
 on its port, and it waits for a normal burst on R only while
-``QOS.interleave_off`` is set for the port. An urgent read lends its class to
+``QOS.interleave_off`` is set for the port. Urgent and lent bursts of a port
+are split in the order in which they entered the port tables, and a normal
+burst behind the last urgent burst of its ID is split in the normal class.
+An urgent burst that can start in full takes R, at the end of a line, from
+an urgent or lent burst of another ID that entered the port tables after it,
+unless that burst has itself taken R from another burst. An urgent read can
+therefore wait for the rest of one younger burst on R, which B_U does not
+count. An urgent read lends its class to
 the older reads of its port and ID, wherever they are. While
 ``QOS.interleave_off`` is set, it also lends its class to a burst of another
 ID that holds R while the urgent read waits for R. A read that has been lent

@@ -90,7 +90,7 @@ known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.6% and 88.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 271 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, four runs at a time beside a layout: 266 passed, the 3 `urgent_preempt_*` known failures, and `admit_rand` seeds 1 and 2 failed on the urgent read bound (known issue). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches passed their 16, 34, 32 and 12 runs on the reorder-buffer change | `make test`, `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, three runs at a time beside a layout: 269 passed and the 6 known failures failed (`urgent_preempt_*`, `admit_rand` seeds 7 and 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The `axi_port` unit bench passed its 12 runs on the current RTL; the other three unit benches (16, 34 and 32 runs) passed on the RTL before the last split change, which does not touch their units | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | Not measured on the current RTL. On the RTL before it, 98.4% of lines and 97.9% of branches over the tests of the two-core CI run, every cover point of the test plan reached | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the RTL of commit fb787bf. Not run since `opd_rob` and `opd_axi_rd_split` changed | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps, on the RTL of commit fb787bf | `make synth` |
@@ -112,16 +112,21 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- `admit_rand` seeds 1 and 2 fail the urgent read bound of the Interface
+- `admit_rand` seeds 7 and 8 fail the urgent read bound of the Interface
   Specification, section 6.4. Port 1 keeps up to 48 reads open, 40% of them
   urgent by AxQOS over eight shared IDs, beside random traffic on the other
-  ports. One-line urgent reads of port 1 took up to 1058 cycles against
-  bounds of 476 to 640, with 34 to 113 older urgent lines counted, while R of
-  the port carried fewer than half of those cycles. The cause has not been
-  traced. The RTL before the reorder-buffer and admission changes, run with
-  the current testbench, also misses the bound on seed 1 (three reads, at
-  most 681 cycles against 442), beside the admission refusals that fail both
-  seeds there.
+  ports. Seeds 1 to 6 pass on the current RTL, and on the RTL before the
+  change of the urgent split order all eight seeds missed (7 to 25 reads
+  each). The wait of the remaining misses has not been traced; R of the
+  port is mostly idle during it.
+- An urgent burst does not take R from a younger urgent or lent burst that
+  has itself taken R from another burst, so an urgent read can wait for the
+  rest of one younger burst on R, which B_U does not count (Interface
+  Specification, section 6.4). No test measures this wait.
+- `urgent_defer_ilo` seed 1 fails its own setup check: with the current
+  split order its directed schedule no longer leaves a holder off R with the
+  32-line read open at the urgent read in any of 16 rounds. No read of the
+  run exceeds its bound, and seeds 2 to 4 reach the setup and pass.
 - Younger urgent work of another port can delay an older urgent line. In a
   trace of `urgent_rob_hold` seed 2 with a reorder-buffer reserve of 16
   lines, the read queue picked about 25 row hits of lent reads of port 3
