@@ -3771,342 +3771,188 @@ Against the earlier runs, the hold slack of every result below is therefore
 instance name, never from a macro clock pin, so that every run of a unit
 picks the same reference.
 
-The layouts were run one unit at a time by ``make pnr`` with ``PNR_JOBS=1``.
-``NUM_CORES`` sets the thread count of every step and of the detailed
-router. The first four rows of the table below ran with ``NUM_CORES=5`` on a copy of
-commit 0795601, and the RTL files of those units have not changed since.
-The package has, but only in the control struct from the scheduler to the
-queues and in a width of the refresh unit, which none of them uses. The
-next four ran with ``NUM_CORES=4`` on a copy of commit ac6b90c, with no
-synthesis beside them and at most one top-level Verilator build at a time,
-and their RTL files are unchanged on the current commit. Beside both sets
-ran small unit runs. The rows from ``opd_bank_timing`` on ran with
-``NUM_CORES=4`` on a copy of commit 2cb277b, one unit per ``make pnr``, with
-no other layout and no synthesis beside them. Beside them ran top-level
-Verilator builds, one at a time, and testbench runs. The largest compiler
-process of those builds took 8.8 GB. While a detailed router ran, the
-available memory fell to 3.9 GB beside ``opd_bank_timing``, to 1.9 GB
-beside ``opd_scheduler`` (below 3 GB for less than a minute) and to 8.0 GB
-beside ``opd_wr_queue``. In the detailed router of ``opd_cmd_queue`` two
-mutant builds of a CI run took the rest, the available memory fell to a few
-MB and the machine stalled for about 28 minutes. No process was stopped for
-lack of memory in any of these runs.
-
-The rows from ``opd_rob`` on ran with ``NUM_CORES=4`` on copies of commits
-f03863d (``opd_rob``) and b1bb844 (``opd_alert_replay`` and ``opd_maint``),
-one unit per ``make pnr``, with no other layout and no synthesis beside
-them. The RTL of ``opd_rob`` has not changed since 0795601, and that of the
-other two is the current RTL. ``opd_rd_path`` did not complete on two
-attempts, on f03863d and b1bb844, on both of which its RTL is that of
-0795601. Both times the detailed router was stopped by the kernel for lack
-of memory early in its first iteration. The first time it had reached
-14.2 GB beside a top-level Verilator build. The second time nothing large
-ran beside it and it reached 24.3 GB, more than the machine has, with four
-router threads. Its global route of the second attempt had no overflow and
-a worst setup slack of +31.5 ps at WC (TNS 0). The global route of that
-attempt was paused for about 17 minutes while a top-level testbench was
-built. ``opd_wr_path`` ran with ``NUM_CORES=2`` on b1bb844, which holds the
-RTL of 0795601 for it, to lower the memory of the router, and its detailed
-router peaked at 16.4 GB. A testbench build that had started beside that
-router was paused at 2.5 GB and then stopped.
-
-A third attempt at ``opd_rd_path`` ran by ``make pnr`` with ``NUM_CORES=2``
-on a copy of commit 0cf2e54, whose RTL and flow files are those of b1bb844.
-The flow took up the global route of the second attempt and ran only the
-detailed router, with nothing else beside it. The kernel stopped it again
-early in the first iteration, at 24.4 GB after 11.5 GB at 10% of that
-iteration, so fewer threads did not lower its peak. The likely cause, read
-from the logs and the public source of the router but not confirmed by a
-run, is that the router keeps the data of every route box of one
-checkerboard batch until the batch ends. The first batch of ``opd_rd_path`` holds 1,024
-boxes with about 95% of its route guides, against 900 boxes for
-``opd_wr_path``, because at 10% utilization its die is 281 um wide and its
-57,076 instances and 28 macros are spread over most of it. A core
-utilization of 20% would halve the boxes, so the unit is now listed at 20%.
+The layouts of the current RTL and constraints ran one unit at a time by
+``make pnr`` with ``PNR_UNITS`` naming the unit, with no synthesis and no
+other layout beside them. The first nine rows of the table below ran on a
+copy of commit fb787bf, the next five on a copy of commit a6a1582 with
+``NUM_CORES=6``, and ``opd_rob`` and ``opd_axi_rd_split`` on a copy of
+commit @@LAST@@. The RTL of every unit is that of the current commit. The
+package constant that changed after fb787bf, the reorder-buffer reserve, is
+read only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the
+runs on a6a1582 and later ran top-level Verilator builds, one at a time, and
+testbench runs. Two earlier attempts at ``opd_rd_queue`` and
+``opd_cmd_queue``, run side by side, and one at ``opd_axi_wr_split`` were
+stopped by the kernel for lack of memory in the detailed router, when
+testbench builds ran beside them; the flow took each up again from its
+global route.
 
 The results are given in the table below, as ``syn/check_pnr.py`` reports
-them. Instances include the tap, fill and buffer cells of the layout. Slack
-and TNS are in ps, and a unit passes with every net routed, no violation
-left by the router and no negative slack. The drop is the worst setup slack
-of the floorplan before placement less the routed worst setup slack at WC,
-the margin that a path between two units needs in ``make synth``. The peak
-memory is the largest resident size of any step of the flow, which was the
-detailed router in every unit. Every unit had zero unrouted nets and zero
-router violations. The drop of the four units run on ac6b90c is 554 to
-657 ps, more than twice the 264 to 277 ps of ``opd_dfi_cmd`` and
-``opd_scrub`` on which the 280 ps margin of section 8.2 rests. Their worst
-routed paths have not been compared with the paths of the floorplan, so
-whether the larger drop falls on paths that leave the unit is not known.
-The drop of ``opd_bank_timing`` is 306.6 ps, that of ``opd_scheduler``
-285.7 ps, that of ``opd_wr_queue`` 565.0 ps and that of ``opd_cmd_queue``
-585.4 ps, all above that margin. The worst path of ``opd_scheduler`` runs
-from ``cand_i`` to ``pick_o`` through the unit, in the floorplan (+290.7 ps)
-and after routing (+5.0 ps), so there the drop falls on a path that leaves
-the unit. Its global route ended at -5.3 ps on one endpoint after the setup
-repair, and the detailed route closed it. The worst path of
-``opd_wr_queue`` runs from ``ready_i`` to a register of ``miss_o`` in both,
-and that of ``opd_cmd_queue`` from ``ready_i`` to a register of ``miss_o`` in
-its read queue.
+them. Slack and TNS are in ps, and a unit passes with every net routed, no
+violation left by the router and no negative slack at WC or BC. The drop is
+the worst setup slack of the floorplan before placement less the routed
+worst setup slack at WC, the margin that a path between two units needs in
+``make synth``. The peak memory is the largest resident size of any step of
+the flow, which was the detailed router in every unit. Every unit listed
+had zero unrouted nets and zero router violations. The reports of the runs
+on fb787bf were not kept, so only the figures quoted from them at the time
+are given.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Instances
-     - Utilization (%)
+     - Commit
      - WNS WC
-     - TNS WC
      - Hold WC
      - WNS BC
-     - TNS BC
      - Hold BC
      - Drop
      - Peak memory (GB)
      - Result
    * - ``opd_dfi_cmd``
-     - 5,752
-     - 13.1
-     - 1267.0
-     - 0.0
-     - 65.4
-     - 1638.8
-     - 0.0
-     - 21.4
-     - 263.8
-     - 2.2
+     - fb787bf
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - pass
+   * - ``opd_maint``
+     - fb787bf
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
      - pass
    * - ``opd_scrub``
-     - 8,316
-     - 12.0
-     - 1306.6
-     - 0.0
-     - 72.5
-     - 1670.0
-     - 0.0
-     - 21.6
-     - 276.5
-     - 2.3
+     - fb787bf
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
      - pass
    * - ``opd_init_seq``
-     - 9,165
-     - 24.4
-     - 1178.0
-     - 0.0
-     - 72.7
-     - 1326.2
-     - 0.0
-     - 22.0
-     - 103.3
-     - 2.6
+     - fb787bf
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
      - pass
    * - ``opd_port_arb``
-     - 79,732
-     - 4.1
-     - 188.8
-     - 0.0
-     - 66.7
-     - 841.6
-     - 0.0
-     - 19.6
-     - 477.0
-     - 12.0
+     - fb787bf
+     - 179.6
+     - 7.4
+     - not kept
+     - not kept
+     - 384.9
+     - 13.1
+     - pass
+   * - ``opd_alert_replay``
+     - fb787bf
+     - 148.0
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - not kept
      - pass
    * - ``opd_regs``
-     - 40,709
-     - 21.3
-     - 520.5
-     - 0.0
-     - 74.5
-     - 1308.6
-     - 0.0
-     - 22.2
-     - 656.8
-     - 5.6
+     - fb787bf
+     - not kept
+     - not kept
+     - not kept
+     - not kept
+     - 622.4
+     - not kept
      - pass
-   * - ``opd_axi_rd_split``
-     - 110,914
-     - 21.7
-     - 154.3
-     - 0.0
-     - 64.7
-     - 988.9
-     - 0.0
-     - 17.5
-     - 554.4
-     - 12.3
+   * - ``opd_scheduler``
+     - fb787bf
+     - 33.5
+     - not kept
+     - not kept
+     - 12.8
+     - not kept
+     - 12.5
+     - pass
+   * - ``opd_bank_timing``
+     - fb787bf
+     - 1124.3
+     - not kept
+     - not kept
+     - not kept
+     - 344.7
+     - 10.2
      - pass
    * - ``opd_axi_wr_split``
-     - 91,674
-     - 21.1
-     - 792.4
-     - 0.0
-     - 65.1
-     - 1375.3
-     - 0.0
-     - 18.3
-     - 569.8
-     - 10.8
+     - a6a1582
+     - 784.9
+     - 28.3
+     - 1374.8
+     - 16.1
+     - 577.3
+     - 11.2
      - pass
    * - ``opd_rd_queue``
-     - 96,680
-     - 21.9
-     - 42.0
-     - 0.0
-     - 67.1
-     - 1048.0
-     - 0.0
-     - 19.0
-     - 643.4
-     - 11.7
+     - a6a1582
+     - 118.8
+     - 45.4
+     - 1071.2
+     - 13.2
+     - 566.6
+     - 12.2
      - pass
-   * - ``opd_bank_timing``
-     - 73,502
-     - 32.3
-     - 1162.4
-     - 0.0
-     - 71.9
-     - 1583.8
-     - 0.0
-     - 21.2
-     - 306.6
+   * - ``opd_wr_queue``
+     - a6a1582
+     - 193.0
+     - 38.8
+     - 1100.0
      - 8.8
-     - pass
-   * - ``opd_scheduler``
-     - 87,128
-     - 22.1
-     - 5.0
-     - 0.0
-     - 61.9
-     - 753.2
-     - 0.0
-     - 18.6
-     - 285.7
-     - 10.8
-     - pass
-   * - ``opd_wr_queue``
-     - 125,350
-     - 21.6
-     - 207.7
-     - 0.0
-     - 75.8
-     - 1121.3
-     - 0.0
-     - 21.9
-     - 565.0
-     - 15.2
+     - 572.7
+     - 15.4
      - pass
    * - ``opd_cmd_queue``
-     - 133,687
-     - 21.8
-     - 113.6
-     - 0.0
-     - 67.0
-     - 1102.7
-     - 0.0
-     - 15.9
-     - 585.4
-     - 15.1
-     - pass
-   * - ``opd_rob``
-     - 92,628
-     - 21.7
-     - 94.1
-     - 0.0
-     - 65.9
-     - 1037.8
-     - 0.0
-     - 16.5
-     - 513.1
-     - 10.3
-     - pass
-   * - ``opd_alert_replay``
-     - 67,878
-     - 21.5
-     - 153.3
-     - 0.0
-     - 53.7
-     - 942.2
-     - 0.0
-     - 3.6
-     - 203.4
-     - 6.9
-     - pass
-   * - ``opd_maint``
-     - 27,121
-     - 21.5
-     - 594.9
-     - 0.0
-     - 65.3
-     - 1455.5
-     - 0.0
-     - 19.2
-     - 314.3
-     - 3.7
+     - a6a1582
+     - 162.0
+     - 35.3
+     - 1120.1
+     - 8.5
+     - 537.0
+     - 15.6
      - pass
    * - ``opd_wr_path``
-     - 216,466
-     - 10.9
-     - 921.2
-     - 0.0
-     - 63.2
-     - 1445.7
-     - 0.0
-     - 5.8
-     - 635.9
-     - 16.4
+     - a6a1582
+     - 911.9
+     - 29.8
+     - 1422.2
+     - 0.2
+     - 645.2
+     - 17.8
      - pass
+@@ROWS@@
 
-The wall times of the runs from 2cb277b on, synthesis included, are given
-in the table below. The detailed router of ``opd_cmd_queue`` includes the stall
-described above.
+The drop of every unit laid out on a6a1582 and later is above the 280 ps
+margin of the paths between units in section 8.2, as are those of
+``opd_port_arb``, ``opd_regs`` and ``opd_bank_timing``. Whether the drop
+falls on paths that leave the unit was not checked for these runs.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Whole flow (min)
-     - Detailed router (min)
-   * - ``opd_bank_timing``
-     - 24.5
-     - 15.8
-   * - ``opd_scheduler``
-     - 41.2
-     - 25.8
-   * - ``opd_wr_queue``
-     - 53.9
-     - 39.3
-   * - ``opd_cmd_queue``
-     - 80.1
-     - 64.0
-   * - ``opd_rob``
-     - 23.4
-     - 16.0
-   * - ``opd_alert_replay``
-     - 21.4
-     - 14.0
-   * - ``opd_maint``
-     - 6.9
-     - 4.1
-   * - ``opd_wr_path``
-     - 54.9
-     - 39.3
-
-The one unit without a passing layout on the current RTL is listed in the
-table below with what its runs showed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Status
-   * - ``opd_rd_path``
-     - No result after three attempts (RTL unchanged since 0795601). The
-       detailed router was stopped for lack of memory at 14.2 GB beside a
-       testbench build, then at 24.3 GB alone with four threads and at
-       24.4 GB alone with two. Best
-       figure: global route without overflow, worst setup slack +31.5 ps
-       at WC. In an earlier run the hold repair stopped at its buffer
-       share, before the macros were placed in rows.
+``opd_rd_path`` has no layout. Three attempts on earlier commits, with its
+RTL unchanged since, were stopped by the kernel for lack of memory early in
+the first iteration of the detailed router: at 14.2 GB beside a testbench
+build, then at 24.3 GB alone with four threads and at 24.4 GB alone with
+two, all at 10% core utilization. The router keeps the data of every route
+box of one batch until the batch ends, read from its logs and public source
+but not confirmed by a run, and the first batch of ``opd_rd_path`` held
+1,024 boxes with about 95% of its route guides. At 20% utilization, as the
+unit is now listed, a global route run outside ``make pnr`` had no overflow
+and a worst setup slack of +20.0 ps at WC (+31.5 ps at 10%), and the route
+boxes were halved. Its detailed route at 20% has not been run.
 
 8.4 Netlist checks
 ------------------

@@ -3675,12 +3675,17 @@ the table below.
      - The read beyond each of the three limits accepted, no refusal beyond
        the limits
    * - ``admit_lend_pairs``
-     - Fail
-     - 42 refusals beyond the limits, longest 156 cycles. Up to 62 one-line
-       reads completed before the 64-line read of their round
+     - Pass
+     - No refusal beyond the limits. On the RTL before the split list, 42
+       refusals, longest 156 cycles
    * - ``admit_rand`` seeds 1 and 2
+     - Pass
+     - No refusal beyond the limits and no read over its bound. On the RTL
+       before the split list, 238 and 265 refusals, longest 304 and 612
+       cycles
+   * - ``admit_rand`` seeds 7 and 8
      - Fail
-     - 238 and 265 refusals beyond the limits, longest 304 and 612 cycles
+     - Urgent reads over their bound (known issue)
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In
@@ -3692,7 +3697,7 @@ after its entry against 166 from the entry of the urgent read).
 the same cause.
 
 Over the list without the ``admit_*`` runs, the AR check of section 2.1
-failed on the current RTL only in ``rand_ids`` seed 1 and in
+failed on the RTL before the split list only in ``rand_ids`` seed 1 and in
 ``read_bound_urgent`` seed 2 (251 cycles with 15 bursts in use), a known
 issue for its bound. Both have urgent reads by AxQOS on the refusing port.
 The refusal of ``rand_ids`` seed 1 was traced. The read accepted before the
