@@ -117,8 +117,19 @@ they run and report without failing the suite.
   urgent by AxQOS over eight shared IDs, beside random traffic on the other
   ports. Seeds 1 to 6 pass on the current RTL, and on the RTL before the
   change of the urgent split order all eight seeds missed (7 to 25 reads
-  each). The wait of the remaining misses has not been traced; R of the
-  port is mostly idle during it.
+  each). In seed 7 (3 reads over) R of the port is held by a long lent
+  burst that started short with one buffer line, so it sends one line per
+  read round trip, while complete urgent bursts behind it fill the buffer.
+  Section 6.4 lets a burst that starts short take R after every other ready
+  urgent burst, but a burst already on R is passed only by an older urgent
+  burst that holds all its lines, and only while it did not start short
+  itself. Letting a complete urgent burst pass a short-started burst on R
+  made seeds 1 to 7 pass on a copy of the RTL; it is not in the design and
+  the full list was not run with it. Seed 8 misses by 2 cycles (356 against
+  354) behind a lent 20-line burst of its own ID and was not traced.
+- For some reads the testbench takes the entry into the port tables 13 to
+  42 cycles after the cycle in which the RTL enters the burst, which makes
+  the bound of those reads longer than the specification's.
 - An urgent burst does not take R from a younger urgent or lent burst that
   has itself taken R from another burst, so an urgent read can wait for the
   rest of one younger burst on R, which B_U does not count (Interface
