@@ -120,10 +120,9 @@ they run and report without failing the suite.
   each). In seed 7 (3 reads over) R of the port is held by a long lent
   burst that started short with one buffer line, so it sends one line per
   read round trip, while complete urgent bursts behind it fill the buffer.
-  Section 6.4 lets a burst that starts short take R after every other ready
-  urgent burst, but a burst already on R is passed only by an older urgent
-  burst that holds all its lines, and only while it did not start short
-  itself. Letting a complete urgent burst pass a short-started burst on R
+  Section 6.4 lets a burst that starts short take R only after every other
+  ready urgent burst, but once such a burst holds R the complete bursts
+  behind it do not pass it. Letting a complete urgent burst pass a short-started burst on R
   made seeds 1 to 7 pass on a copy of the RTL; it is not in the design and
   the full list was not run with it. Seed 8 misses by 2 cycles (356 against
   354) behind a lent 20-line burst of its own ID and was not traced.
