@@ -3776,11 +3776,11 @@ The layouts of the current RTL and constraints ran one unit at a time by
 other layout beside them. The first nine rows of the table below ran on a
 copy of commit fb787bf, the next five on a copy of commit a6a1582 with
 ``NUM_CORES=6``, and ``opd_rob`` and ``opd_axi_rd_split`` on a copy of
-commit @@LAST@@. The RTL of every unit is that of the current commit. The
+commit df2920c. The RTL of every unit is that of the current commit. The
 package constant that changed after fb787bf, the reorder-buffer reserve, is
 read only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the
 runs on a6a1582 and later ran top-level Verilator builds, one at a time, and
-testbench runs. Two earlier attempts at ``opd_rd_queue`` and
+testbench runs, and beside the last two also a CI run on two cores. Two earlier attempts at ``opd_rd_queue`` and
 ``opd_cmd_queue``, run side by side, and one at ``opd_axi_wr_split`` were
 stopped by the kernel for lack of memory in the detailed router, when
 testbench builds ran beside them; the flow took each up again from its
@@ -3935,7 +3935,24 @@ are given.
      - 645.2
      - 17.8
      - pass
-@@ROWS@@
+   * - ``opd_rob``
+     - df2920c
+     - 62.3
+     - 35.8
+     - 1065.7
+     - 10.1
+     - 514.2
+     - 12.0
+     - pass
+   * - ``opd_axi_rd_split``
+     - df2920c
+     - 73.7
+     - 36.8
+     - 951.2
+     - 6.7
+     - 523.0
+     - 15.6
+     - pass
 
 The drop of every unit laid out on a6a1582 and later is above the 280 ps
 margin of the paths between units in section 8.2, as are those of
@@ -3952,7 +3969,11 @@ but not confirmed by a run, and the first batch of ``opd_rd_path`` held
 1,024 boxes with about 95% of its route guides. At 20% utilization, as the
 unit is now listed, a global route run outside ``make pnr`` had no overflow
 and a worst setup slack of +20.0 ps at WC (+31.5 ps at 10%), and the route
-boxes were halved. Its detailed route at 20% has not been run.
+boxes were halved. On commit df2920c ``make pnr``'s flow ran it at 20% to
+global route, beside the layouts of ``opd_rob`` and ``opd_axi_rd_split``,
+with two threads: no overflow on any layer, worst setup slack +136.4 ps at
+WC with TNS 0 after the repair of that step, and a peak of 1.8 GB. Its
+detailed route has not been run.
 
 8.4 Netlist checks
 ------------------

@@ -91,13 +91,13 @@ known issues).
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, three runs at a time beside a layout: 269 passed and the 6 known failures failed (`urgent_preempt_*`, `admit_rand` seeds 7 and 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The `axi_port` unit bench passed its 12 runs on the current RTL; the other three unit benches (16, 34 and 32 runs) passed on the RTL before the last split change, which does not touch their units | `make test`, `make unit` |
-| RTL line and branch coverage | 90% of lines and of branches | Not measured on the current RTL. On the RTL before it, 98.4% of lines and 97.9% of branches over the tests of the two-core CI run, every cover point of the test plan reached | `make ci` (coverage build of the test list) |
+| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit ada2da0 (the current RTL) | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the RTL of commit fb787bf. Not run since `opd_rob` and `opd_axi_rd_split` changed | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps, on the RTL of commit fb787bf | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit c95cde6, 41 rows: 37 killed, M19 and M28 proved equivalent by eqy, M14 and M21 waived. Not run on the current RTL here; three rows (M01, M02, M04) moved to the new lines of their faults | `make ci` (mutant step) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit ada2da0 (the current RTL), 41 rows: 37 killed, M19 and M28 proved equivalent by eqy (on an earlier RTL), M14 and M21 waived | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on the RTL before the current one; not run on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | Not measured here on the current RTL. The CI of the landing of commit 3d7170a passed in 4,929 s. The test build of the current testbench took 307 s on four jobs beside a synthesis, against 2,049 s on two cores before its test tasks were kept out of line | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 12 of 17 units laid out on RTL that is unchanged on the current commit (the package constant changed since, the reorder-buffer reserve, is read only by `opd_rob`, `opd_axi_rd_split` and `opd_top`), all pass with zero unrouted nets and zero router violations. On commit fb787bf: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB). On commit a6a1582, one unit at a time with six threads: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB) and `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB). The other five units have no layout of the current RTL (see the known issues) | `make pnr` |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 4,767 s (79.5 minutes) on a clean clone of commit ada2da0, exit 0, beside the layouts of `opd_rob` and `opd_axi_rd_split` on the other cores. Later commits change documents only | `make ci` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 16 of 17 units laid out on RTL that is unchanged on the current commit (the package constant changed after fb787bf, the reorder-buffer reserve, is read only by `opd_rob`, `opd_axi_rd_split` and `opd_top`), all pass with zero unrouted nets and zero router violations. On commit fb787bf: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB). On commit a6a1582, one unit at a time with six threads: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c: `opd_rob` (+62.3 ps, hold +35.8 and +10.1 ps, 12.0 GB) and `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). `opd_rd_path` has no layout (see the known issues). Microarchitecture, section 8.3, gives the table | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -152,25 +152,22 @@ they run and report without failing the suite.
   that rule and fail, because writes picked after an urgent read's first
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
-- Release 1.0 is not declared, because five units have no layout of the
-  current RTL and constraints: `opd_wr_queue`, `opd_wr_path`, `opd_rd_path`,
-  `opd_rob` and `opd_axi_rd_split`. The RTL of the last two changed with the
-  reorder-buffer reserve and the read admission. `opd_rd_path` had no layout
-  after three attempts, because its detailed router needed more memory than
-  the machine has at 10% core utilization (24.4 GB when it was stopped); its
-  global route had no overflow and +31.5 ps of setup slack at WC. At 20%,
-  as `syn/pnr_units.txt` now lists it, a global route run outside
-  `make pnr` had no overflow and +20.0 ps at WC; its detailed route has not
-  been run. `make synth` and `make netlist` have not been run on the current
-  RTL. The drop from floorplan to routed setup slack is above the 280 ps
-  margin of the paths between units in `make synth` for `opd_port_arb`
-  (384.9 ps), `opd_regs` (622.4 ps), `opd_bank_timing` (344.7 ps),
-  `opd_axi_wr_split` (577.3 ps), `opd_rd_queue` (566.6 ps) and
-  `opd_cmd_queue` (537.0 ps); whether it falls on paths that leave the unit
-  was not checked. The `port` and `queue` smoke builds of `make netlist`
-  needed more than the 10 GB address space per process that the target
-  allows, with the earlier testbench build; they have not been run with the
-  current one.
+- Release 1.0 is not declared. `opd_rd_path` has no layout: three
+  attempts at 10% core utilization, on earlier commits with its RTL
+  unchanged since, were stopped by the kernel for lack of memory in the
+  detailed router (24.4 GB at most). On commit df2920c the flow ran it at
+  20%, as `syn/pnr_units.txt` lists it, to global route: no overflow and
+  +136.4 ps of setup slack at WC with TNS 0 (best figure). Its detailed
+  route at 20% has not been run. `make synth` and `make netlist` have not
+  been run on the current RTL. The drop from floorplan to routed setup
+  slack is above the 280 ps margin of the paths between units in
+  `make synth` for every unit laid out on a6a1582 and later (514.2 to
+  645.2 ps) and for `opd_port_arb` (384.9 ps), `opd_regs` (622.4 ps) and
+  `opd_bank_timing` (344.7 ps); whether it falls on paths that leave the
+  unit was not checked. The `port` and `queue` smoke builds of
+  `make netlist` needed more than the 10 GB address space per process that
+  the target allows, with the earlier testbench build; they have not been
+  run with the current one.
 - With `REF.enable` clear, which is possible only before init, a second
   self-refresh has no REF between SRX and SRE, which the device forbids.
   This debug setting is not tested. Two REF of one rank inside one alert
