@@ -75,8 +75,8 @@ The items below are built and run in the top-level tests.
 
 Every figure below comes from the target named beside it. The targets are
 those of the default queue and table sizes (Microarchitecture, section 2.1).
-The netlist figures are from commit c95cde6, older than the current RTL, and
-the layouts and the synthesis from the commits that their rows name (see the
+The layouts, the synthesis and the netlist checks are from the commits that
+their rows name (see the
 known issues).
 
 | Measure | Target | Result | Target of make |
@@ -98,7 +98,7 @@ known issues).
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on the RTL before the current one; not run on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 4,767 s (79.5 minutes) on a clean clone of commit ada2da0, exit 0, beside the layouts of `opd_rob` and `opd_axi_rd_split` on the other cores. Later commits change documents only | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 16 of 17 units laid out on RTL that is unchanged on the current commit (the package constant changed after fb787bf, the reorder-buffer reserve, is read only by `opd_rob`, `opd_axi_rd_split` and `opd_top`), all pass with zero unrouted nets and zero router violations. On commit fb787bf: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB). On commit a6a1582, one unit at a time with six threads: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c: `opd_rob` (+62.3 ps, hold +35.8 and +10.1 ps, 12.0 GB) and `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). `opd_rd_path` has no layout (see the known issues). Microarchitecture, section 8.3, gives the table | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit c95cde6 all 21 unit netlists (15 units) pass the X check. Smoke passes in the `core` build (10.5 GB, run with `NETLIST_MEM_GB=20` for the twelve core units). The `port` and `queue` smoke builds ran out of address space at the 10 GB limit per process (9.7 GB resident), so smoke has no result for them on this RTL. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 62f984e (the current RTL) all 21 unit netlists (15 units) pass the X check. The smoke builds of that run did not finish before the end of the session, so smoke has no result on the current RTL. On commit c95cde6 smoke passed in the `core` build, and the `port` and `queue` builds ran out of address space at the 10 GB limit per process. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
 
@@ -158,8 +158,9 @@ they run and report without failing the suite.
   detailed router (24.4 GB at most). On commit df2920c the flow ran it at
   20%, as `syn/pnr_units.txt` lists it, to global route: no overflow and
   +136.4 ps of setup slack at WC with TNS 0 (best figure). Its detailed
-  route at 20% has not been run. `make synth` and `make netlist` have not
-  been run on the current RTL. The drop from floorplan to routed setup
+  route at 20% has not been run. `make synth` has not been run on the
+  current RTL, and of `make netlist` only the X check completed on it (all
+  21 unit netlists pass). The drop from floorplan to routed setup
   slack is above the 280 ps margin of the paths between units in
   `make synth` for every unit laid out on a6a1582 and later (514.2 to
   645.2 ps) and for `opd_port_arb` (384.9 ps), `opd_regs` (622.4 ps) and
