@@ -2977,13 +2977,19 @@ with each other.
 
 An urgent ``next_id`` that does not start short passes an urgent or lent
 burst on R in the same way when its ``r_head`` burst entered the tables
-before the burst on R. The registered pick carries this order as
+before the burst on R, or when the burst on R cannot send in full (neither
+``split_done`` nor the threshold of held lines), so that its beats wait for
+reads between its lines. The registered pick carries the order as
 ``pick_first_q``, formed from the age matrix, and drops it when R changes
-hands in the pick cycle, which delays the pass by a cycle. A parked urgent
-burst resumes at the last beat of the burst that passed it, and an older
-urgent ``next_id`` passes it again at its next line end. A burst that has
+hands in the pick cycle; the sequencer sees the full-rate flags of the
+bursts a cycle late (``full_ok_q``). Either delays a pass by a cycle. A
+parked urgent burst resumes at the last beat of the burst that passed it,
+unless it still cannot send in full and an urgent ``next_id`` that does not
+start short is ready, which is loaded first; an older urgent ``next_id``
+passes the resumed burst again at its next line end. A burst that has
 passed another is not passed in turn, because one burst is parked at a time,
-so an urgent read can still wait for the rest of such a burst. A grant for the parked burst while it waits for its next
+so an urgent read can still wait for the rest of such a burst, and for the
+rest of a short burst that took R from a parked normal burst. A grant for the parked burst while it waits for its next
 slot is kept with the parked state. ``QOS.interleave_off`` has one bit per
 port that disables the interleave, and the lend by the R event of section
 7.5 is used only while it is set.

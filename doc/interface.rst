@@ -618,8 +618,10 @@ on its port, and it waits for a normal burst on R only while
 are split in the order in which they entered the port tables, and a normal
 burst behind the last urgent burst of its ID is split in the normal class.
 An urgent burst that can start in full takes R, at the end of a line, from
-an urgent or lent burst of another ID that entered the port tables after it,
-unless that burst has itself taken R from another burst. An urgent read can
+an urgent or lent burst of another ID that entered the port tables after it
+or that cannot send in full (it started short and still has lines to split
+without a buffer line for them), unless that burst has itself taken R from
+another burst. An urgent read can
 therefore wait for the rest of one younger burst on R, which B_U does not
 count. An urgent read lends its class to
 the older reads of its port and ID, wherever they are. While
@@ -657,7 +659,8 @@ line that it sends on R then frees a buffer line that only urgent lines can
 take, its own next line among them, and R waits between two beats of the
 burst until that next line is read. A burst that starts short takes R after
 every other urgent burst of its port that is ready, whatever their age,
-because its beats can wait for reads. A lent burst therefore waits for buffer
+because its beats can wait for reads, and an urgent burst that becomes
+ready to start in full later passes it at the end of a line. A lent burst therefore waits for buffer
 lines only behind urgent bursts of other IDs, and their beats are counted in
 B_U. It is already in the burst and ID tables, its lines take the urgent
 share of the buffer and of the read queue, and it waits for R only as B_R

@@ -236,6 +236,18 @@ module opd_rob
                          (filled_cnt_q[b] >= CountW'(StartLines));
   end
 
+  // A cycle late view of full_ok, for the pass on R of a burst that cannot
+  // send in full
+  logic [Bursts-1:0] full_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_ok_q <= '0;
+    end else begin
+      full_ok_q <= full_ok;
+    end
+  end
+
   // ===========================================================================
   // R pick
   // ===========================================================================
@@ -404,14 +416,18 @@ module opd_rob
 
   // An urgent burst takes R from a normal burst between two of its lines, and
   // the normal burst resumes after the last urgent beat. An urgent burst that
-  // holds all its lines also passes an urgent or lent burst that entered after
-  // it. pick_first_q is cleared when R changes hands in the pick cycle, so a
-  // stale order only delays the pass by a cycle.
-  logic cur_urgent;
+  // can send in full also passes an urgent or lent burst that entered after
+  // it, or one that cannot send in full and so waits for reads between its
+  // lines. pick_first_q is cleared when R changes hands in the pick cycle, and
+  // full_ok_q is a cycle late, so a stale view only moves a pass by a cycle.
+  logic cur_short;
+  logic park_short;
 
-  assign cur_urgent = id_urgent_i[cur_tid_q];
+  assign cur_short = (cur_hot_q & ~full_ok_q) != '0;
+  assign park_short = !full_ok_q[park_q];
   assign preempt = interleave_i && cur_valid_q && !line_open_q && !park_valid_q && pick_ok &&
-                   pick_urgent_q && (!cur_urgent || (pick_first_q && !pick_short_q));
+                   pick_urgent_q &&
+                   (!id_urgent_i[cur_tid_q] || (!pick_short_q && (pick_first_q || cur_short)));
 
   always_comb begin
     load       = 1'b0;
@@ -422,8 +438,10 @@ module opd_rob
       load = 1'b1;
     end else if (park_valid_q) begin
       if (burst_done) begin
-        // A parked urgent burst goes on first, and an older one passes it again
-        if (pick_ok && pick_urgent_q && !id_urgent_i[park_tid_q]) begin
+        // A parked urgent burst goes on first, and an older one passes it
+        // again, as does one that can send in full a parked burst that cannot
+        if (pick_ok && pick_urgent_q &&
+            (!id_urgent_i[park_tid_q] || (!pick_short_q && park_short))) begin
           load = 1'b1;
         end else begin
           resume = 1'b1;
@@ -967,10 +985,11 @@ module opd_rob
   ));
 
   // Only urgent bursts pass, and an urgent burst only when it entered first
+  // or the burst it passes cannot send in full
   a_preempt_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     preempt |-> !line_open_q && pick_urgent_q &&
-                (!id_urgent_i[cur_tid_q] || older_q[cur_q][r_head_i[pick_tid_q]]));
+                (!id_urgent_i[cur_tid_q] || older_q[cur_q][r_head_i[pick_tid_q]] || cur_short));
 
   a_parked_by_urgent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q && load |-> pick_urgent_q);
