@@ -3600,7 +3600,7 @@ size, before placement.
    * - ``opd_rob``
      - 52,830
      - ``RobEntries`` 32, ``Bursts`` 8
-     - 20,568
+     - 21,247
      - 20
    * - ``opd_rd_queue``
      - part of ``opd_cmd_queue``
@@ -3781,12 +3781,14 @@ The layouts of the current RTL and constraints ran one unit at a time by
 ``make pnr`` with ``PNR_UNITS`` naming the unit, with no synthesis and no
 other layout beside them. The first nine rows of the table below ran on a
 copy of commit fb787bf, the next five on a copy of commit a6a1582 with
-``NUM_CORES=6``, and ``opd_rob`` and ``opd_axi_rd_split`` on a copy of
-commit df2920c. The RTL of every unit is that of the current commit. The
+``NUM_CORES=6``, ``opd_axi_rd_split`` on a copy of commit df2920c and
+``opd_rob`` on a copy of commit 1550bb2 with eight threads and nothing
+beside it (26 minutes). The RTL of every unit is that of the current commit. The
 package constant that changed after fb787bf, the reorder-buffer reserve, is
 read only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the
 runs on a6a1582 and later ran top-level Verilator builds, one at a time, and
-testbench runs, and beside the last two also a CI run on two cores. Two earlier attempts at ``opd_rd_queue`` and
+testbench runs, and beside the run of ``opd_axi_rd_split`` also a CI run
+on two cores. Two earlier attempts at ``opd_rd_queue`` and
 ``opd_cmd_queue``, run side by side, and one at ``opd_axi_wr_split`` were
 stopped by the kernel for lack of memory in the detailed router, when
 testbench builds ran beside them; the flow took each up again from its
@@ -3942,13 +3944,13 @@ are given.
      - 17.8
      - pass
    * - ``opd_rob``
-     - df2920c
-     - 62.3
-     - 35.8
-     - 1065.7
-     - 10.1
-     - 514.2
-     - 12.0
+     - 1550bb2
+     - 116.2
+     - 46.0
+     - 1071.0
+     - 12.8
+     - 396.2
+     - 12.4
      - pass
    * - ``opd_axi_rd_split``
      - df2920c
@@ -3978,8 +3980,16 @@ and a worst setup slack of +20.0 ps at WC (+31.5 ps at 10%), and the route
 boxes were halved. On commit df2920c ``make pnr``'s flow ran it at 20% to
 global route, beside the layouts of ``opd_rob`` and ``opd_axi_rd_split``,
 with two threads: no overflow on any layer, worst setup slack +136.4 ps at
-WC with TNS 0 after the repair of that step, and a peak of 1.8 GB. Its
-detailed route has not been run.
+WC with TNS 0 after the repair of that step, and a peak of 1.8 GB. The
+detailed route was then started from that global route on commit
+df2920c's RTL, alone on the machine, three times. With eight threads the
+router's own count of its memory rose with the share of the first
+iteration done, 8.2 GB at 10%, 15.5 GB at 20% and 18.3 GB at 30% (2 minutes
+in), and the run was stopped there, before the kernel would have stopped
+it. With eight threads and two allocation arenas (``MALLOC_ARENA_MAX=2``)
+it was 8.1 GB at 10%, and with two threads 7.0 GB at 10%, so the growth
+comes neither from the allocator nor from the number of threads, and both
+runs were stopped at that point. Its detailed route has not completed.
 
 8.4 Netlist checks
 ------------------

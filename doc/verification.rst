@@ -3683,9 +3683,14 @@ the table below.
      - No refusal beyond the limits and no read over its bound. On the RTL
        before the split list, 238 and 265 refusals, longest 304 and 612
        cycles
-   * - ``admit_rand`` seeds 7 and 8
+   * - ``admit_rand`` seed 7
+     - Pass
+     - No read over its bound. On the RTL before the pass of a burst that
+       cannot send in full, three urgent reads took 965 to 971 cycles
+       against bounds of 502 to 554
+   * - ``admit_rand`` seed 8
      - Fail
-     - Urgent reads over their bound (known issue)
+     - One urgent read over its bound, 356 cycles against 354 (known issue)
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In
