@@ -90,7 +90,7 @@ known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.6% and 88.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The `axi_port` unit bench passed its 12 runs on the current RTL; the other three unit benches (16, 34 and 32 runs) passed on the RTL before the last split change, which does not touch their units | `make test`, `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The four unit benches passed their 12, 16, 34 and 32 runs on the current RTL | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit ada2da0 (the RTL before the last change to `opd_rob`) | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the RTL of commit fb787bf. Not run since `opd_rob` and `opd_axi_rd_split` changed | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps, on the RTL of commit fb787bf | `make synth` |
