@@ -108,8 +108,11 @@ for group in $groups; do
   for unit in $(echo "$members" | awk '{ print $2 }' | sort -u); do
     file=$(grep -l "^module $unit\b" rtl/*.sv)
     sed -i "\|^$file\$|d" "$dir/rtl.f"
+    arrays=$(sed -n "/^module $unit\b/,/^ *);/p" "$file" | sed -nE \
+      's/^[[:space:]]*(input|output)[^/]*[[:space:]]([A-Za-z_][A-Za-z0-9_]*)[[:space:]]*\[[^]]*\][[:space:]]*,?[[:space:]]*(\/\/.*)?$/\1:\2/p')
     { sed -n "/^module $unit\b/,/^ *);/p" "$file"
-      echo "$members" | awk -v unit="$unit" '$2 == unit' | awk -v unit="$unit" -f dv/netlist/wrapper.awk
+      echo "$members" | awk -v unit="$unit" '$2 == unit' |
+        awk -v unit="$unit" -v arrays="$arrays" -f dv/netlist/wrapper.awk
       echo endmodule; } > "$dir/$unit.sv"
     echo "$dir/$unit.sv" >> "$dir/rtl.f"
     echo "$members" | awk -v unit="$unit" -v out="$out" '$2 == unit { print out "/units/" $1 "/gates.v" }' \
