@@ -3336,7 +3336,12 @@ refresh rules of ``opd_maint`` (sections 5.1 and 5.4: the pull-in rule, the
 release of a sequence when self-refresh is due, the refresh overrun, the
 debt carried through self-refresh, the lag of lost SREs, the REF count
 restart at an MRS to MR3 and the SRE floor of L - 1), on commit 41180bd. It
-ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
+ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB. The seventh
+is of the current RTL, on commit 1550bb2, with ``NUM_CORES=6`` in 41.6
+minutes and a peak of 5.0 GB; its worst path inside one unit runs in
+``opd_cmd_queue`` to ``urgent_act_o`` of the read queue, and its worst path
+between two units from ``opd_alert_replay`` to ``opd_cmd_queue``. Runs
+between the sixth and the seventh are not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -3348,6 +3353,7 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - One-hot pick
      - Registered request
      - Refresh rules
+     - Current RTL
    * - Cells
      - 1,168,211
      - 1,152,289
@@ -3355,6 +3361,7 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - 1,163,120
      - 1,157,824
      - 1,159,399
+     - 1,199,950
    * - Cell area
      - 149,031 um2
      - 146,142 um2
@@ -3362,6 +3369,7 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - 148,873 um2
      - 148,244 um2
      - 148,233 um2
+     - 152,690 um2
    * - Command queue, cells and area
      - 525,818 and 60,300 um2
      - 504,226 and 56,772 um2
@@ -3369,6 +3377,7 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - 517,833 and 58,114 um2
      - 512,458 and 57,430 um2
      - 511,035 and 57,235 um2
+     - 513,387 and 57,573 um2
    * - Worst setup slack, WC
      - +3.9 ps
      - +7.5 ps
@@ -3376,7 +3385,9 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - +47.1 ps
      - +304.0 ps
      - +306.6 ps
+     - +310.7 ps
    * - Failing endpoints, WC
+     - 0
      - 0
      - 0
      - 0
@@ -3390,6 +3401,7 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - +99.5 ps
      - +304.0 ps
      - +306.6 ps
+     - +310.7 ps
    * - Worst slack of a path between two units
      - +3.9 ps
      - +7.5 ps
@@ -3397,11 +3409,13 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB.
      - +47.1 ps
      - above +400 ps
      - above +400 ps
+     - +370.9 ps
    * - Paths between two units below 280 ps
      - not reported
      - not reported
      - 2,909
      - 2,204
+     - 0
      - 0
      - 0
 
@@ -4032,10 +4046,10 @@ Two checks are run on every unit:
   seed 1.
 
 Every step, the smoke builds included, is held to ``NETLIST_MEM_GB`` (10 GB
-by default) of address space per process. On the current RTL the compiler
-of the ``port`` and ``queue`` smoke builds runs out of address space at
-10 GB, and the ``core`` build passed with ``NETLIST_MEM_GB=20`` at 10.5 GB
-resident. A failed or timed-out step or a missing netlist fails the
+by default) of address space per process. With an earlier testbench the
+compiler of the ``port`` and ``queue`` smoke builds ran out of address space
+at 10 GB; the latest run used ``NETLIST_MEM_GB=16`` and was not repeated at
+the default. A failed or timed-out step or a missing netlist fails the
 target. The run is controlled by the variables below.
 
 - ``NETLIST_UNITS`` selects units by module name.
@@ -4052,17 +4066,20 @@ checked as its read split, write split and reorder buffer. The command queue is 
 because at 64 entries it is past 500,000 cells. The other units are checked
 at full size.
 
-The latest run was made at commit 9951c0e on the ten units whose RTL was
-not being changed at the time, with the ``port`` build. Every X check of
-those units passed, and so did ``smoke`` in the ``port`` build. The core
-units ran without smoke (``NETLIST_SMOKE=0``, so that target reported FAIL
-as it must), and their smoke column gives the earlier run. The rows of
-``opd_maint``, ``opd_init_seq``, ``opd_alert_replay``, ``opd_scheduler``
-and ``opd_cmd_queue`` are from the earlier run on older RTL. Synthesis time
-is the wall time of the flow step and its memory the peak resident size of
-the step. In the latest run the cell flattening and the X check stayed below
-1.0 GB in every step, the largest being the flattening of
-``opd_bank_timing``. The results are given in the table below.
+The latest run was made on commit 7dcb4ea, the current RTL, in two parts.
+The first ran the whole target (``NETLIST_REUSE=1``): it reused the
+synthesis of every unit but ``opd_rob`` from a run on commit 62f984e, whose
+RTL differs from the current one only in ``opd_rob``, synthesized the four
+``opd_rob`` lines again, and ran every X check and the three smoke builds.
+The ``core`` and ``queue`` builds passed ``smoke``, and the ``port`` build
+stopped on the connection of the age matrix port, which the RTL declares as
+an unpacked array and the netlist as one vector. The wrapper now packs such
+ports (``dv/netlist/wrapper.awk``), and the second part ran the ``port``
+units alone (``NETLIST_UNITS``) with that wrapper, where ``smoke`` passed.
+The synthesis figures below are those of the run in which each line was
+synthesized, the ``opd_rob`` lines in the latest run and the others on commit
+62f984e. Synthesis time is the wall time of the flow step and its memory the
+peak resident size of the step. The results are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -4076,114 +4093,114 @@ the step. In the latest run the cell flattening and the X check stayed below
      - Smoke
    * - ``opd_dfi_cmd``
      - none
-     - 762
-     - 0.5 min, 0.28 GB
+     - 771
+     - 0.2 min, 0.28 GB
      - pass
      - core
      - pass
    * - ``opd_maint``
      - none
-     - 3,090
-     - 2 min, 0.29 GB
+     - 8,914
+     - 0.4 min, 0.31 GB
      - pass
      - core
      - pass
    * - ``opd_scrub``
      - none
-     - 1,198
-     - 0.5 min, 0.28 GB
+     - 1,186
+     - 0.3 min, 0.28 GB
      - pass
      - core
      - pass
    * - ``opd_init_seq``
      - none
-     - 1,594
-     - 2 min, 0.28 GB
+     - 2,017
+     - 0.3 min, 0.29 GB
      - pass
      - core
      - pass
    * - ``opd_alert_replay``
      - none
-     - 13,871
-     - 4 min, 0.31 GB
+     - 16,376
+     - 0.5 min, 0.34 GB
      - pass
      - core
      - pass
    * - ``opd_regs``
      - none
      - 10,440
-     - 1.1 min, 0.32 GB
+     - 0.4 min, 0.32 GB
      - pass
      - core
      - pass
    * - ``opd_bank_timing``
      - none
-     - 54,806
-     - 3.6 min, 0.45 GB
+     - 57,330
+     - 1.5 min, 0.46 GB
      - pass
      - core
      - pass
    * - ``opd_scheduler``
      - none
-     - 65,595
-     - 14 min, 0.50 GB
+     - 61,411
+     - 1.8 min, 0.56 GB
      - pass
      - core
      - pass
    * - ``opd_port_arb``
      - ``RdqEntries`` 64, ``WrqEntries`` 64
-     - 4,210
-     - 0.5 min, 0.30 GB
+     - 5,744
+     - 0.3 min, 0.31 GB
      - pass
      - core
      - pass
    * - ``opd_wr_path``
      - ``WdbDepth`` 64
-     - 24,823
-     - 0.9 min, 0.36 GB
+     - 25,017
+     - 0.5 min, 0.36 GB
      - pass
      - core
      - pass
    * - ``opd_rd_path``
      - none
-     - 34,924
-     - 1.2 min, 0.41 GB
+     - 35,107
+     - 0.6 min, 0.41 GB
      - pass
      - core
      - pass
    * - ``opd_axi_wr_split``
      - none
-     - 23,709
-     - 0.7 min, 0.34 GB
+     - 23,523
+     - 0.4 min, 0.35 GB
      - pass
      - core
      - pass
    * - ``opd_axi_rd_split``
      - ``PortIdx`` 0 to 3, ``Bursts`` 32
-     - 28,526 to 28,619
-     - 1.7 to 2.0 min, 0.38 GB
+     - 34,465 to 34,707
+     - 1.0 min, 0.56 to 0.57 GB
      - pass
      - port
      - pass
    * - ``opd_rob``
      - ``PortIdx`` 0 to 3, ``RobEntries`` 32, ``Bursts`` 32
-     - 54,045 to 54,162
-     - 1.9 to 2.2 min, 0.66 GB
+     - 57,639 to 58,086
+     - 1.1 to 1.5 min, 0.66 to 0.67 GB
      - pass
      - port
      - pass
    * - ``opd_cmd_queue``
      - ``RdqEntries`` 16, ``WrqEntries`` 16
-     - 114,770
-     - 26 min, 0.72 GB
+     - 113,239
+     - 2.6 min, 0.70 GB
      - pass
      - queue
      - pass
 
 Each build passed ``smoke`` with all of its units in place together. The
 builds are listed in the table below. Build time is the wall time of the
-Verilator build on the shared machine, and memory its peak resident size.
-The ``port`` row is from the latest run and the others from the earlier one.
+Verilator build, on a machine shared with a CI run on two cores and, for
+the ``core`` build, with ``make synth``, and memory its peak resident size.
 
 .. list-table::
    :header-rows: 1
@@ -4197,30 +4214,24 @@ The ``port`` row is from the latest run and the others from the earlier one.
    * - ``core``
      - full
      - 12
-     - 16 min
-     - 5.2 GB
+     - 24 min
+     - 5.0 GB
      - pass
    * - ``port``
      - full
      - 8 netlists of 2 units
-     - 39 min
-     - 5.4 GB
+     - 25 min
+     - 6.1 GB
      - pass
    * - ``queue``
      - small
      - 1
-     - 14 min
-     - 5.3 GB
+     - 15 min
+     - 2.3 GB
      - pass
 
-The latest figures come from two runs of ``make netlist`` side by side,
-split by ``NETLIST_UNITS`` into the two ``port`` units and the eight core
-units, on a build machine shared with other synthesis, layout and simulation
-jobs. The ``port`` run took 55 minutes with a peak of 5.4 GB in its Verilator
-build, and the run of the core units took 14 minutes with a peak of 1.0 GB. The earlier figures come from runs split the same way,
-in which the X checks and smoke builds of the ``core`` and ``port`` units
-reused the synthesis of an earlier run on the same RTL (``NETLIST_REUSE``).
-No single run of the whole target has been made.
+The first part took 53 minutes and the second 28 minutes. No single run of
+the whole target has passed with the current wrapper.
 
 The checks have the limitations below.
 

@@ -3859,7 +3859,9 @@ wrapper as a black box on both sides.
 commit c95cde6 on two cores, after the test list and from its coverage
 build (``MUTANT_BASE``), in 2,939 s. Every one of the 41 rows applied, 37
 were killed, M19 and M28 survived and were proved equivalent again in the
-same run, and M14 and M21 survived as the two waived rows. Rows other than
+same run, and M14 and M21 survived as the two waived rows. The mutant step of the
+CI run on commit 7dcb4ea gave the same verdict for every row in 1,429 s.
+Rows other than
 D10 give the figures of earlier runs where the table below says so. The table below gives each row's result.
 
 .. list-table::
@@ -4137,8 +4139,9 @@ entry against a bound of 156, and the test stopped there.
 
 The proofs below were run with ``mutants/equiv/run.sh`` on the RTL before
 the alert-recovery and queue changes, twice each (alone and within the
-mutant run). Both were run a third time
-on the current RTL and hold (M28 with 171 partitions).
+mutant run). Both were run again on an earlier RTL (M28 with 171
+partitions), and on commit 7dcb4ea, the current RTL, where they hold with
+224 partitions (M19) and 172 partitions (M28).
 
 .. list-table::
    :header-rows: 1

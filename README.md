@@ -90,15 +90,15 @@ known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.6% and 88.3% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The four unit benches passed their 12, 16, 34 and 32 runs on the current RTL | `make test`, `make unit` |
-| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit ada2da0 (the RTL before the last change to `opd_rob`) | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +283.6 ps, 0 failing endpoints, 1,168,664 cells, 149,277 um2, on the RTL of commit fb787bf. Not run since `opd_rob` and `opd_axi_rd_split` changed | `make synth` |
-| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +326.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +283.6 ps, on the RTL of commit fb787bf | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit ada2da0 (the RTL before the last change to `opd_rob`), 41 rows: 37 killed, M19 and M28 proved equivalent by eqy (on an earlier RTL), M14 and M21 waived | `make ci` (mutant step) |
-| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on the RTL before the current one; not run on the current RTL | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 4,767 s (79.5 minutes) on a clean clone of commit ada2da0, exit 0, beside the layouts of `opd_rob` and `opd_axi_rd_split` on the other cores. Commit 1550bb2 changed `opd_rob` since | `make ci` |
+| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them, and again in the CI run below: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The four unit benches passed their 12, 16, 34 and 32 runs on the current RTL | `make test`, `make unit` |
+| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea (the current RTL) | `make ci` (coverage build of the test list) |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +310.7 ps, 0 failing endpoints, 1,199,950 cells, 152,690 um2, on commit 1550bb2 (the current RTL), 41.6 minutes with six threads, peak 5.0 GB, beside the CI run, the netlist checks and the unit benches | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +370.9 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +310.7 ps, in `opd_cmd_queue`, on commit 1550bb2 (the current RTL) | `make synth` |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea (the current RTL), 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived | `make ci` (mutant step) |
+| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea (the current RTL) | `make mutants` (`mutants/equiv/run.sh`) |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea (the current RTL and testbench), exit 0: lint, elab, formal and the four unit benches pass, the test list gives 270 passes and the 5 known failures. `make synth`, the unit benches and `make netlist` ran beside it on the other cores. Later commits change documents and the netlist scripts, which CI does not run | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | 16 of 17 units laid out on RTL that is unchanged on the current commit (the package constant changed after fb787bf, the reorder-buffer reserve, is read only by `opd_rob`, `opd_axi_rd_split` and `opd_top`), all pass with zero unrouted nets and zero router violations. On commit fb787bf: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB). On commit a6a1582, one unit at a time with six threads: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). On commit 1550bb2, alone on the machine: `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB). `opd_rd_path` has no layout (see the known issues). Microarchitecture, section 8.3, gives the table | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 62f984e (the RTL before the last change to `opd_rob`) all 21 unit netlists (15 units) pass the X check. The smoke builds of that run did not finish before the end of the session, so smoke has no result on the current RTL. On commit c95cde6 smoke passed in the `core` build, and the `port` and `queue` builds ran out of address space at the 10 GB limit per process. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea (the current RTL) all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
 
@@ -162,17 +162,16 @@ they run and report without failing the suite.
   (18.3 GB at 30% with eight threads, 7.0 GB at 10% with two), which would
   have run past the 23 GB of the machine (Microarchitecture, section 8.3).
   Its detailed route has not completed, and after five attempts it stays a
-  known miss. `make synth` has not been run on the
-  current RTL, and of `make netlist` only the X check completed, on the RTL
-  before the last change to `opd_rob` (all 21 unit netlists pass). The drop from floorplan to routed setup
+  known miss. The drop from floorplan to routed setup
   slack is above the 280 ps margin of the paths between units in
   `make synth` for every unit laid out on a6a1582 and later (396.2 to
   645.2 ps) and for `opd_port_arb` (384.9 ps), `opd_regs` (622.4 ps) and
   `opd_bank_timing` (344.7 ps); whether it falls on paths that leave the
   unit was not checked. The `port` and `queue` smoke builds of
   `make netlist` needed more than the 10 GB address space per process that
-  the target allows, with the earlier testbench build; they have not been
-  run with the current one.
+  the target allows by default, with an earlier testbench build; with the
+  current one they passed at `NETLIST_MEM_GB=16` (6.1 and 2.3 GB resident)
+  and were not run at 10 GB.
 - With `REF.enable` clear, which is possible only before init, a second
   self-refresh has no REF between SRX and SRE, which the device forbids.
   This debug setting is not tested. Two REF of one rank inside one alert
