@@ -3599,7 +3599,7 @@ size, before placement.
    * - ``opd_rd_path``
      - 34,982
      - full size
-     - 34,924
+     - 35,107
      - 20
    * - ``opd_axi_rd_split``
      - 25,422
@@ -3637,8 +3637,8 @@ size, before placement.
      - 24,517
      - 20
 
-The layout counts of ``opd_maint``, ``opd_alert_replay`` and ``opd_rob``
-are those of their layouts on the current RTL (below). The refresh rules of
+The layout counts of ``opd_maint``, ``opd_alert_replay``, ``opd_rob`` and
+``opd_rd_path`` are those of their layouts on the current RTL (below). The refresh rules of
 section 5 have grown ``opd_maint``, which ``make synth`` now gives as 8,878
 cells at full size.
 
@@ -3796,8 +3796,8 @@ The layouts of the current RTL and constraints ran one unit at a time by
 other layout beside them. The first nine rows of the table below ran on a
 copy of commit fb787bf, the next five on a copy of commit a6a1582 with
 ``NUM_CORES=6``, ``opd_axi_rd_split`` on a copy of commit df2920c and
-``opd_rob`` on a copy of commit 1550bb2 with eight threads and nothing
-beside it (26 minutes). The RTL of every unit is that of the current commit. The
+``opd_rob`` and ``opd_rd_path`` on a copy of commit 1550bb2 with eight
+threads and nothing beside them (26 and 41 minutes). The RTL of every unit is that of the current commit. The
 package constant that changed after fb787bf, the reorder-buffer reserve, is
 read only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the
 runs on a6a1582 and later ran top-level Verilator builds, one at a time, and
@@ -3975,35 +3975,50 @@ are given.
      - 523.0
      - 15.6
      - pass
+   * - ``opd_rd_path``
+     - 1550bb2
+     - 247.1
+     - 31.0
+     - 1275.7
+     - 10.7
+     - 657.5
+     - 23.2
+     - pass
 
 The drop of every unit laid out on a6a1582 and later is above the 280 ps
 margin of the paths between units in section 8.2, as are those of
 ``opd_port_arb``, ``opd_regs`` and ``opd_bank_timing``. Whether the drop
 falls on paths that leave the unit was not checked for these runs.
 
-``opd_rd_path`` has no layout. Three attempts on earlier commits, with its
-RTL unchanged since, were stopped by the kernel for lack of memory early in
-the first iteration of the detailed router: at 14.2 GB beside a testbench
-build, then at 24.3 GB alone with four threads and at 24.4 GB alone with
-two, all at 10% core utilization. The router keeps the data of every route
-box of one batch until the batch ends, read from its logs and public source
-but not confirmed by a run, and the first batch of ``opd_rd_path`` held
-1,024 boxes with about 95% of its route guides. At 20% utilization, as the
-unit is now listed, a global route run outside ``make pnr`` had no overflow
-and a worst setup slack of +20.0 ps at WC (+31.5 ps at 10%), and the route
-boxes were halved. On commit df2920c ``make pnr``'s flow ran it at 20% to
-global route, beside the layouts of ``opd_rob`` and ``opd_axi_rd_split``,
-with two threads: no overflow on any layer, worst setup slack +136.4 ps at
-WC with TNS 0 after the repair of that step, and a peak of 1.8 GB. The
-detailed route was then started from that global route on commit
-df2920c's RTL, alone on the machine, three times. With eight threads the
-router's own count of its memory rose with the share of the first
-iteration done, 8.2 GB at 10%, 15.5 GB at 20% and 18.3 GB at 30% (2 minutes
-in), and the run was stopped there, before the kernel would have stopped
-it. With eight threads and two allocation arenas (``MALLOC_ARENA_MAX=2``)
-it was 8.1 GB at 10%, and with two threads 7.0 GB at 10%, so the growth
-comes neither from the allocator nor from the number of threads, and both
-runs were stopped at that point. Its detailed route has not completed.
+``opd_rd_path`` needs more memory to route than the machine has. Three
+attempts on earlier commits, with its RTL unchanged since, were stopped by
+the kernel for lack of memory early in the first iteration of the detailed
+router: at 14.2 GB beside a testbench build, then at 24.3 GB alone with four
+threads and at 24.4 GB alone with two, all at 10% core utilization. At 20%
+utilization, as the unit is now listed, ``make pnr``'s flow ran it on commit
+df2920c to global route: no overflow on any layer, worst setup slack
++136.4 ps at WC with TNS 0 after the repair of that step, and a peak of
+1.8 GB. The detailed route was then started from that global route, alone
+on the machine, three times. With eight threads the router's own count of
+its memory rose with the share of the first iteration done, 8.2 GB at 10%,
+15.5 GB at 20% and 18.3 GB at 30%, and the run was stopped there, before
+the kernel would have stopped it. With eight threads and two allocation
+arenas (``MALLOC_ARENA_MAX=2``) it was 8.1 GB at 10%, and with two threads
+7.0 GB at 10%, so the growth comes neither from the allocator nor from the
+number of threads.
+
+The layout in the table ran the flow with the settings of its line in
+``syn/pnr_units.txt`` and then ``syn/signoff.tcl``, the steps of
+``syn/run_pnr.sh`` for one unit, on a copy of commit 1550bb2, with eight
+threads, alone on the machine, after a 24 GB swap file had been added to its
+23.5 GB of memory. The swap file is a
+setting of the machine, not of the flow. The first iteration of the detailed
+router ended at 22.7 GB with 9,416 violations, the peak of the router was
+23.7 GB by its own count and 23.2 GB resident by the check, at most about
+0.7 GB of swap was in use in the 30-second samples taken, and the later
+iterations left 891, 442, 10 and then no violation. The whole flow took 41 minutes, of which the
+detailed route took 20. Without swap this unit cannot be routed on a
+machine of this size.
 
 8.4 Netlist checks
 ------------------
