@@ -172,6 +172,22 @@ they run and report without failing the suite.
   the target allows by default, with an earlier testbench build; with the
   current one they passed at `NETLIST_MEM_GB=16` (6.1 and 2.3 GB resident)
   and were not run at 10 GB.
+- The test list is not run at the reduced sizes (`TB_SIZES=small`). A
+  probe of 81 of its runs (the `admit_*`, `urgent_*`, `lend_*`, `rob_*`,
+  `read_bound_*`, `write_bound_*`, `bound_mix_*`, `rand_4port`, `rand_ids`
+  and `same_id_order` runs) at those sizes on the current RTL gave 43
+  passes and 38 failures, with no assertion failure and no read that the
+  reference model rejected. 20 miss a read or write bound, which the
+  Interface Specification, section 6.4, states for the product sizes only;
+  13 find their load too light or the write share below their floor, or
+  run past their cycle limit (`lend_bursts_full` 1, 145,597 reads done);
+  4 fail the `urgent_preempt_*` rule below (`urgent_preempt_aged` among
+  them, which passes at the product sizes). `same_id_order` seed 3 expects
+  the first read of a line to return the data from before two later writes,
+  but that read entered the read queue in cycle 3008, after both writes
+  entered the write queue (2923 and 2967), so section 6.2 gives it the
+  second write's data, which it returned; the test expects more than the
+  specification promises when a read waits for a queue entry.
 - With `REF.enable` clear, which is possible only before init, a second
   self-refresh has no REF between SRX and SRE, which the device forbids.
   This debug setting is not tested. Two REF of one rank inside one alert
