@@ -3792,21 +3792,23 @@ instance name, never from a macro clock pin, so that every run of a unit
 picks the same reference.
 
 The layouts of the current RTL and constraints ran one unit at a time by
-``make pnr`` with ``PNR_UNITS`` naming the unit, with no synthesis and no
-other layout beside them. The first nine rows of the table below ran on a
-copy of commit fb787bf, the next five on a copy of commit a6a1582 with
-``NUM_CORES=6``, ``opd_axi_rd_split`` on a copy of commit df2920c and
-``opd_rob`` and ``opd_rd_path`` on a copy of commit 1550bb2 with eight
-threads and nothing beside them (26 and 41 minutes). The RTL of every unit is that of the current commit. The
-package constant that changed after fb787bf, the reorder-buffer reserve, is
-read only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the
-runs on a6a1582 and later ran top-level Verilator builds, one at a time, and
-testbench runs, and beside the run of ``opd_axi_rd_split`` also a CI run
-on two cores. Two earlier attempts at ``opd_rd_queue`` and
-``opd_cmd_queue``, run side by side, and one at ``opd_axi_wr_split`` were
-stopped by the kernel for lack of memory in the detailed router, when
-testbench builds ran beside them; the flow took each up again from its
-global route.
+``make pnr``'s unit step, with no synthesis and no other layout beside them.
+The first nine rows of the table below, ``opd_rob`` and ``opd_rd_path`` ran
+on a copy of commit 1550bb2 with eight threads and nothing else on the
+machine (3.4 to 41.3 minutes each). The next five ran on a copy of commit
+a6a1582 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit
+df2920c. The RTL of every unit is that of the current commit. The package
+constant that changed after a6a1582, the reorder-buffer reserve, is read
+only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs
+on a6a1582 and df2920c ran top-level Verilator builds, one at a time, and
+testbench runs, and beside the run of ``opd_axi_rd_split`` also a CI run on
+two cores. Two earlier attempts at ``opd_rd_queue`` and ``opd_cmd_queue``,
+run side by side, and one at ``opd_axi_wr_split`` were stopped by the kernel
+for lack of memory in the detailed router, when testbench builds ran beside
+them; the flow took each up again from its global route. The nine units of
+the first rows had been laid out before on commit fb787bf, with the same
+RTL, and gave the same worst setup slack wherever a figure of that run was
+kept.
 
 The results are given in the table below, as ``syn/check_pnr.py`` reports
 them. Slack and TNS are in ps, and a unit passes with every net routed, no
@@ -3815,9 +3817,7 @@ the worst setup slack of the floorplan before placement less the routed
 worst setup slack at WC, the margin that a path between two units needs in
 ``make synth``. The peak memory is the largest resident size of any step of
 the flow, which was the detailed router in every unit. Every unit listed
-had zero unrouted nets and zero router violations. The reports of the runs
-on fb787bf were not kept, so only the figures quoted from them at the time
-are given.
+had zero unrouted nets and zero router violations. 
 
 .. list-table::
    :header-rows: 1
@@ -3832,83 +3832,83 @@ are given.
      - Peak memory (GB)
      - Result
    * - ``opd_dfi_cmd``
-     - fb787bf
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - 1550bb2
+     - 1273.8
+     - 31.9
+     - 1643.7
+     - 13.6
+     - 257.0
+     - 2.7
      - pass
    * - ``opd_maint``
-     - fb787bf
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - 1550bb2
+     - 540.0
+     - 31.8
+     - 1329.6
+     - 18.6
+     - 306.6
+     - 5.0
      - pass
    * - ``opd_scrub``
-     - fb787bf
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - 1550bb2
+     - 1312.8
+     - 28.1
+     - 1672.0
+     - 16.2
+     - 270.3
+     - 2.9
      - pass
    * - ``opd_init_seq``
-     - fb787bf
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - 1550bb2
+     - 1130.7
+     - 28.9
+     - 1304.5
+     - 17.1
+     - 73.8
+     - 3.1
      - pass
    * - ``opd_port_arb``
-     - fb787bf
+     - 1550bb2
      - 179.6
      - 7.4
-     - not kept
-     - not kept
+     - 848.2
+     - 9.4
      - 384.9
-     - 13.1
+     - 14.5
      - pass
    * - ``opd_alert_replay``
-     - fb787bf
+     - 1550bb2
      - 148.0
-     - not kept
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - 28.5
+     - 884.0
+     - 8.6
+     - 274.9
+     - 8.8
      - pass
    * - ``opd_regs``
-     - fb787bf
-     - not kept
-     - not kept
-     - not kept
-     - not kept
+     - 1550bb2
+     - 554.9
+     - 27.4
+     - 1323.9
+     - 16.9
      - 622.4
-     - not kept
+     - 7.1
      - pass
    * - ``opd_scheduler``
-     - fb787bf
+     - 1550bb2
      - 33.5
-     - not kept
-     - not kept
+     - 41.1
+     - 749.4
      - 12.8
-     - not kept
-     - 12.5
+     - 257.1
+     - 12.6
      - pass
    * - ``opd_bank_timing``
-     - fb787bf
+     - 1550bb2
      - 1124.3
-     - not kept
-     - not kept
-     - not kept
+     - 31.2
+     - 1568.1
+     - 16.7
      - 344.7
      - 10.2
      - pass
@@ -3985,10 +3985,11 @@ are given.
      - 23.2
      - pass
 
-The drop of every unit laid out on a6a1582 and later is above the 280 ps
-margin of the paths between units in section 8.2, as are those of
-``opd_port_arb``, ``opd_regs`` and ``opd_bank_timing``. Whether the drop
-falls on paths that leave the unit was not checked for these runs.
+The drop of 12 of the 17 units is above the 280 ps margin of the paths
+between units in section 8.2; only ``opd_dfi_cmd``, ``opd_scrub``,
+``opd_init_seq``, ``opd_alert_replay`` and ``opd_scheduler`` stay below it.
+Whether the drop falls on paths that leave the unit was not checked for
+these runs.
 
 ``opd_rd_path`` needs more memory to route than the machine has. Three
 attempts on earlier commits, with its RTL unchanged since, were stopped by

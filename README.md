@@ -97,7 +97,7 @@ known issues).
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea (the current RTL), 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea (the current RTL) | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea (the current RTL and testbench), exit 0: lint, elab, formal and the four unit benches pass, the test list gives 270 passes and the 5 known failures. `make synth`, the unit benches and `make netlist` ran beside it on the other cores. Later commits change documents and the netlist scripts, which CI does not run | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out on RTL that is unchanged on the current commit (the package constant changed after fb787bf, the reorder-buffer reserve, is read only by `opd_rob`, `opd_axi_rd_split` and `opd_top`), all pass with zero unrouted nets and zero router violations. On commit fb787bf: `opd_dfi_cmd`, `opd_maint`, `opd_scrub`, `opd_init_seq`, `opd_port_arb` (worst setup slack +179.6 ps at WC, hold +7.4 ps at WC, peak 13.1 GB), `opd_alert_replay` (+148.0 ps), `opd_regs`, `opd_scheduler` (+33.5 ps at WC, hold +12.8 ps at BC, 2,418 s, peak 12.5 GB) and `opd_bank_timing` (synthesized flat, +1124.3 ps, 1,532 s, peak 10.2 GB). On commit a6a1582, one unit at a time with six threads: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). On commit 1550bb2, alone on the machine: `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). Microarchitecture, section 8.3, gives the table | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out on RTL that is unchanged on the current commit, all pass with zero unrouted nets and zero router violations (`syn/check_pnr.py` over the one build folder: pass). On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps), `opd_scheduler` (+33.5 ps, hold +12.8 ps at BC, 12.6 GB), `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea (the current RTL) all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -152,9 +152,8 @@ they run and report without failing the suite.
   command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
   too and passes on the current RTL.
 - Release 1.0 is not declared. The layouts of the six units run on
-  a6a1582 and df2920c ran beside top-level testbench builds and runs, and
-  the reports of the nine run on fb787bf were not kept, so not every unit
-  has a layout run alone with its reports at hand. The urgent read
+  a6a1582 and df2920c ran beside top-level testbench builds and runs, not
+  alone on the machine; the other eleven ran alone on 1550bb2. The urgent read
   bound misses of the known issues above are missed targets.
   `opd_rd_path` routes only with more memory than the machine has: its
   detailed router peaked at 23.7 GB by its own count (23.2 GB resident), and
@@ -164,10 +163,10 @@ they run and report without failing the suite.
   section 8.3), so `make pnr` on a machine like this one without swap fails
   in that unit. The drop from floorplan to routed setup
   slack is above the 280 ps margin of the paths between units in
-  `make synth` for every unit laid out on a6a1582 and later (396.2 to
-  657.5 ps) and for `opd_port_arb` (384.9 ps), `opd_regs` (622.4 ps) and
-  `opd_bank_timing` (344.7 ps); whether it falls on paths that leave the
-  unit was not checked. The `port` and `queue` smoke builds of
+  `make synth` in 12 of the 17 units (306.6 ps in `opd_maint` to 657.5 ps
+  in `opd_rd_path`; below it only `opd_dfi_cmd`, `opd_scrub`,
+  `opd_init_seq`, `opd_alert_replay` and `opd_scheduler`); whether it falls
+  on paths that leave the unit was not checked. The `port` and `queue` smoke builds of
   `make netlist` needed more than the 10 GB address space per process that
   the target allows by default, with an earlier testbench build; with the
   current one they passed at `NETLIST_MEM_GB=16` (6.1 and 2.3 GB resident)
