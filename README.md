@@ -180,7 +180,7 @@ they run and report without failing the suite.
   Interface Specification, section 6.4, states for the product sizes only;
   13 find their load too light or the write share below their floor, or
   run past their cycle limit (`lend_bursts_full` 1, 145,597 reads done);
-  4 fail the `urgent_preempt_*` rule below (`urgent_preempt_aged` among
+  4 fail the `urgent_preempt_*` rule above (`urgent_preempt_aged` among
   them, which passes at the product sizes). `same_id_order` seed 3 expects
   the first read of a line to return the data from before two later writes,
   but that read entered the read queue in cycle 3008, after both writes
