@@ -3795,7 +3795,7 @@ The layouts of the current RTL and constraints ran one unit at a time by
 ``make pnr``'s unit step, with no synthesis and no other layout beside them.
 The first nine rows of the table below, ``opd_rob`` and ``opd_rd_path`` ran
 on a copy of commit 1550bb2 with eight threads and nothing else on the
-machine (3.4 to 41.3 minutes each). The next five ran on a copy of commit
+machine (3.4 to 41.4 minutes each). The next five ran on a copy of commit
 a6a1582 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit
 df2920c. The RTL of every unit is that of the current commit. The package
 constant that changed after a6a1582, the reorder-buffer reserve, is read
@@ -3817,7 +3817,7 @@ the worst setup slack of the floorplan before placement less the routed
 worst setup slack at WC, the margin that a path between two units needs in
 ``make synth``. The peak memory is the largest resident size of any step of
 the flow, which was the detailed router in every unit. Every unit listed
-had zero unrouted nets and zero router violations. 
+had zero unrouted nets and zero router violations.
 
 .. list-table::
    :header-rows: 1
@@ -4012,13 +4012,13 @@ The layout in the table ran the flow with the settings of its line in
 ``syn/pnr_units.txt`` and then ``syn/signoff.tcl``, the steps of
 ``syn/run_pnr.sh`` for one unit, on a copy of commit 1550bb2, with eight
 threads, alone on the machine, after a 24 GB swap file had been added to its
-23.5 GB of memory. The swap file is a
-setting of the machine, not of the flow. The first iteration of the detailed
+23.5 GB of memory. The swap file is a setting of the machine, not of the
+flow. The first iteration of the detailed
 router ended at 22.7 GB with 9,416 violations, the peak of the router was
 23.7 GB by its own count and 23.2 GB resident by the check, at most about
 0.7 GB of swap was in use in the 30-second samples taken, and the later
-iterations left 891, 442, 10 and then no violation. The whole flow took 41 minutes, of which the
-detailed route took 20. Without swap this unit cannot be routed on a
+iterations left 891, 442, 10 and then no violation. The whole flow took 41
+minutes, of which the detailed route took 20. Without swap this unit cannot be routed on a
 machine of this size.
 
 8.4 Netlist checks
