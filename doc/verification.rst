@@ -146,8 +146,10 @@ The master checks the slave side of the protocol as follows:
 * The beats of a burst are contiguous on R, with one exception. A burst
   whose ID has an outstanding urgent read may start at a line boundary of a
   burst of another ID that holds R, unless ``QOS.interleave_off`` is set for
-  the port. The interrupted burst must take R again when that burst ends or
-  when a further such burst ends at the same boundary.
+  the port. A burst that started this way can be interrupted in the same
+  way. The interrupted burst must take R again when that burst ends or
+  when a further such burst ends at the same boundary, and interrupted
+  bursts take R again in the reverse order of their interruption.
 * B responses arrive in AW order with the ID of the burst, never before the
   last W beat.
 * ARREADY is high in every cycle in which AR is valid, from the first cycle
@@ -3538,6 +3540,17 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
      - As ``urgent_defer`` with a holder of 228 beats of 8 bytes (29 lines),
        so that it holds R for 228 cycles while B_R allows 8 beats
      - As ``urgent_defer``
+   * - ``urgent_pass_parked``
+     - Two ranks, RREADY high. In each of 4 rounds on port 1, a REF to
+       rank 0 starts a normal read N of 64 lines in rank 1 (ID 5). Once N
+       is on R, a one-line urgent read A of rank 0 (ID 1) takes its AR, and
+       a few cycles later an urgent read B of 256 beats of 16 bytes over
+       one page of rank 1 (ID 2)
+     - Read A within its bound, in which neither ``B_U`` nor ``B_R`` holds
+       beats of B. In at least one round B took R from N before the RD of
+       A, entered after A and had two lines left 14 cycles after that RD,
+       with no other REF of rank 0 in the bound of A. Each round is printed
+       on an ``INFO`` line
    * - ``lend_chain``
      - Port 2 reads a pool of two pages to keep read mode. Port 1 writes a
        partial line, port 0 then reads that line (ID 5, AxQOS 0), and 4 to

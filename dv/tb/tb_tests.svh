@@ -453,6 +453,7 @@ endtask
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_lend_hold.svh"
 `include "tb_tests_urgent_defer.svh"
+`include "tb_tests_urgent_pass.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
 `include "tb_tests_bound_mix.svh"
@@ -610,6 +611,7 @@ task automatic run_test(string name);
     "urgent_defer_ilo":       test_urgent_defer("urgent_defer_ilo", 1'b1, 1);
     "urgent_defer_two":       test_urgent_defer("urgent_defer_two", 1'b0, 2);
     "urgent_defer_narrow":    test_urgent_defer("urgent_defer_narrow", 1'b0, 1, 1'b1);
+    "urgent_pass_parked":     test_urgent_pass_parked();
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
     "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     "upd_phy_hold":           test_upd_phy_hold();

@@ -184,6 +184,65 @@ endtask
 // tb_selfcheck
 // =============================================================================
 
+function automatic tb_axi_txn selfcheck_read(bit [7:0] id, int lines, bit urgent);
+  tb_axi_txn txn;
+  txn        = new();
+  txn.id     = id;
+  txn.addr   = 36'h1000;
+  txn.len    = 2 * lines;
+  txn.size   = 3'd5;
+  txn.burst  = BurstIncr;
+  txn.urgent = urgent;
+  txn.build_segments();
+  return txn;
+endfunction
+
+function automatic void selfcheck_beats(tb_axi_master port, tb_axi_txn txn, int beats);
+  repeat (beats) begin
+    port.check_r_order(txn);
+    txn.rdata.push_back('0);
+  end
+  if (txn.rdata.size() == txn.len && port.r_holder == txn) port.r_holder = null;
+endfunction
+
+// Fed straight to the R order check of an idle port, with the read queue
+// swapped for the three reads and the cover counts kept as they were. B
+// passes N, A passes B, and the two must resume as B, then N.
+function automatic void selfcheck_nested_pass(bit resume_in_order, output bit flagged);
+  tb_axi_master port;
+  tb_axi_txn    saved   [$];
+  tb_axi_txn    normal;
+  tb_axi_txn    burst;
+  tb_axi_txn    urgent;
+  int           counts  [string];
+  int unsigned  errors_before;
+  port          = master[0];
+  saved         = port.read_queue;
+  counts        = model.coverage;
+  normal        = selfcheck_read(8'h5, 8, 1'b0);
+  burst         = selfcheck_read(8'h2, 4, 1'b1);
+  urgent        = selfcheck_read(8'h1, 1, 1'b1);
+  port.read_queue = '{normal, burst, urgent};
+  errors_before = tb_log::errors;
+
+  selfcheck_beats(port, normal, 2);
+  selfcheck_beats(port, burst, 2);
+  selfcheck_beats(port, urgent, 2);
+  if (resume_in_order) begin
+    selfcheck_beats(port, burst, 6);
+    selfcheck_beats(port, normal, 14);
+  end else begin
+    selfcheck_beats(port, normal, 14);
+  end
+
+  flagged         = (tb_log::errors != errors_before);
+  tb_log::errors  = errors_before;
+  port.read_queue = saved;
+  port.r_holder   = null;
+  port.r_paused.delete();
+  model.coverage  = counts;
+endfunction
+
 // The scoreboard must flag a line whose content it does not expect, so a
 // passing random test means something. Both planted faults are counted and
 // then taken back from the error count.
@@ -194,6 +253,7 @@ task automatic test_tb_selfcheck();
   bit [511:0] data;
   int unsigned errors_before;
   tb_axi_txn txn;
+  bit flagged;
 
   start(ddr4_3200(), ctrl_defaults());
   pick_pages(1, pages);
@@ -233,4 +293,11 @@ task automatic test_tb_selfcheck();
   if (tb_log::errors == errors_before) tb_log::error("bound check missed a late read");
   else tb_log::errors = errors_before;
   model.age_read = ctrl.age_read;
+
+  // R order of an urgent burst that passes a burst that passed another
+  wait_idle();
+  selfcheck_nested_pass(1'b1, flagged);
+  if (flagged) tb_log::error("R order check flagged a nested pass that resumed in order");
+  selfcheck_nested_pass(1'b0, flagged);
+  if (!flagged) tb_log::error("R order check missed a paused burst that resumed out of order");
 endtask
