@@ -2945,8 +2945,9 @@ the condition as ``r_feed_q`` from the burst on R, its ID class and
 ``split_done``, and ``a_feed_r`` checks that no other line is granted from
 the reserve while it holds.
 
-An ID is ready when the burst at its ``r_head`` is complete and not on R. The
-beats of one burst are sent without a burst of another ID between them.
+An ID is ready when the burst at its ``r_head`` is complete, not on R and
+not parked. The beats of one burst are sent without a burst of another ID
+between them, except where the burst is parked (below).
 
 The R side has a registered pick and the beat sequencer. Every cycle the
 pick takes the ready IDs from the tables and registers the best one as
@@ -2982,17 +2983,20 @@ before the burst on R, or when the burst on R cannot send in full (neither
 reads between its lines. The registered pick carries the order as
 ``pick_first_q``, formed from the age matrix, and drops it when R changes
 hands in the pick cycle; the sequencer sees the full-rate flags of the
-bursts a cycle late (``full_ok_q``). Either delays a pass by a cycle. A
-parked urgent burst resumes at the last beat of the burst that passed it,
-unless it still cannot send in full and an urgent ``next_id`` that does not
-start short is ready, which is loaded first; an older urgent ``next_id``
-passes the resumed burst again at its next line end. A burst that has
-passed another is not passed in turn, because one burst is parked at a time,
-so an urgent read can still wait for the rest of such a burst, and for the
-rest of a short burst that took R from a parked normal burst. A grant for the parked burst while it waits for its next
-slot is kept with the parked state. ``QOS.interleave_off`` has one bit per
-port that disables the interleave, and the lend by the R event of section
-7.5 is used only while it is set.
+bursts a cycle late (``full_ok_q``). Either delays a pass by a cycle.
+
+Parked bursts are kept on a stack of ``PortIds - 1`` entries, with the
+newest in entry 0. A pass pushes the burst on R whether or not it has passed
+another burst itself, and a resume pops entry 0, so the sequencer reads the
+resumed state from fixed registers. The burst on R, the parked bursts and
+the pick belong to different IDs, so the stack never overflows, which an
+assertion checks. At the last beat of the burst on R the sequencer resumes
+entry 0 unless ``next_id`` would pass that burst by the rule above, which
+the pick carries against entry 0 as ``pick_top_first_q``; it then loads
+``next_id`` and the stack stays as it is. A grant for a parked burst while
+it waits for its next slot is kept in its stack entry. ``QOS.interleave_off``
+has one bit per port that disables the interleave, and the lend by the R
+event of section 7.5 is used only while it is set.
 
 Idle return keeps its three cycles with an early notice from
 ``opd_rd_path``. ``rret_next`` is the tag of the line that will be in the

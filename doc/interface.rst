@@ -102,11 +102,13 @@ master's view, and the exclusive write is performed.
 Reads of one port with the same ID return in AR order. Reads with different
 IDs complete independently, so a burst can return before an older burst of
 another ID on its port. The beats of one burst are in order on R, and beats of
-two normal bursts never interleave. An urgent burst can take R from a normal
-burst of another ID between two of its lines (two beats of 32 bytes), and the
-normal burst resumes after the last beat of the urgent burst. The beats of an
-urgent burst are contiguous. This interleave is disabled per port by
-``QOS.interleave_off``. B responses of one port return in AW
+two normal bursts never interleave. An urgent burst can take R from a burst
+of another ID between two of its lines (two beats of 32 bytes): from a normal
+burst, and from an urgent or lent burst as section 6.4 gives. The burst so
+passed resumes after the last beat of the burst that passed it, and a burst
+that has taken R in this way can be passed in turn, so an urgent burst is
+contiguous only where no such pass falls inside it. This interleave is
+disabled per port by ``QOS.interleave_off``. B responses of one port return in AW
 order, which keeps the per-ID order. Read data of a narrow beat is returned as
 the aligned 32-byte half of the line that holds the beat address.
 
@@ -620,10 +622,9 @@ burst behind the last urgent burst of its ID is split in the normal class.
 An urgent burst that can start in full takes R, at the end of a line, from
 an urgent or lent burst of another ID that entered the port tables after it
 or that cannot send in full (it started short and still has lines to split
-without a buffer line for them), unless that burst has itself taken R from
-another burst. An urgent read can
-therefore wait for the rest of one younger burst on R, which B_U does not
-count. An urgent read lends its class to
+without a buffer line for them), also when that burst has itself taken R
+from another burst. Passed bursts resume in the reverse order of their
+passes. An urgent read lends its class to
 the older reads of its port and ID, wherever they are. While
 ``QOS.interleave_off`` is set, it also lends its class to a burst of another
 ID that holds R while the urgent read waits for R. A read that has been lent
