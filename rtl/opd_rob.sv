@@ -75,6 +75,7 @@ module opd_rob
   localparam int unsigned SlotAddrW = $clog2(RobEntries);
   localparam int unsigned WordsPerHalf = BurstLen / 2;
   localparam int unsigned WrapMaskW = 9;
+  localparam int unsigned ParkDepth = PortIds - 1;
 
   // The urgent reserve keeps its share of the slots at a reduced ROB
   localparam int unsigned UrgentSlots = RobEntries * RobUrgentRsv / RobDepth;
@@ -98,6 +99,17 @@ module opd_rob
     logic [WrapMaskW-1:0] wrap_mask;
     logic                 decerr;
   } burst_t;
+
+  typedef struct packed {
+    logic [BurstIdxW-1:0] burst;
+    logic [PortIdW-1:0]   tid;
+    burst_t               rec;
+    logic [RobIdxW-1:0]   slot;
+    logic                 slot_ok;
+    logic                 started;
+    logic [PageW-1:0]     addr;
+    logic [AxiLenW-1:0]   left;
+  } park_t;
 
   // ===========================================================================
   // Burst records
@@ -266,29 +278,29 @@ module opd_rob
   logic                   pick_any;
   logic   [  PortIdW-1:0] pick_idx;
   logic                   pick_valid_q;
-  logic                   park_valid_q;
-  logic   [  PortIdW-1:0] park_tid_q;
   logic                   preempt;
   logic                   resume;
   logic                   line_open_q;
-  logic   [BurstIdxW-1:0] park_q;
-  burst_t                 park_rec_q;
-  logic   [  RobIdxW-1:0] park_slot_q;
-  logic                   park_slot_ok_q;
-  logic                   park_started_q;
-  logic   [    PageW-1:0] park_addr_q;
-  logic   [  AxiLenW-1:0] park_left_q;
   logic   [  PortIdW-1:0] pick_tid_q;
   logic                   pick_urgent_q;
   logic                   pick_short_q;
   logic                   pick_first_q;
+  logic                   pick_top_first_q;
+
+  // Parked bursts, top in entry 0
+  park_t  [ParkDepth-1:0] park_q;
+  logic   [ParkDepth-1:0] park_valid_q;
+  logic   [   Bursts-1:0] park_top_hot_q;
+  logic   [  PortIds-1:0] parked_ids_q;
+  park_t  [ParkDepth-1:0] park_next;
+  park_t                  park_cur;
 
   // An ID loaded in this cycle is masked, because the pick is used a cycle later
   always_comb begin
     for (int e = 0; e < PortIds; e++) begin
       ready[e] = id_valid_i[e] && complete[r_head_i[e]] &&
                  !(cur_valid_q && (cur_tid_q == PortIdW'(e))) &&
-                 !(park_valid_q && (park_tid_q == PortIdW'(e))) &&
+                 !parked_ids_q[e] &&
                  !(load && (load_tid == PortIdW'(e)));
     end
   end
@@ -298,17 +310,23 @@ module opd_rob
     assign short[e] = !full_ok[r_head_i[e]];
   end
 
-  // Head bursts that entered before the burst on R, from registers only
+  // Head bursts that entered before the burst on R and before the top parked
+  // burst, from registers only
   logic [ Bursts-1:0] before_cur;
+  logic [ Bursts-1:0] before_top;
   logic [PortIds-1:0] head_first;
+  logic [PortIds-1:0] head_top_first;
 
   always_comb begin
     before_cur = '0;
+    before_top = '0;
     for (int b = 0; b < Bursts; b++) begin
       before_cur |= older_q[b] & {Bursts{cur_hot_q[b]}};
+      before_top |= older_q[b] & {Bursts{park_top_hot_q[b]}};
     end
     for (int e = 0; e < PortIds; e++) begin
-      head_first[e] = before_cur[r_head_i[e]];
+      head_first[e]     = before_cur[r_head_i[e]];
+      head_top_first[e] = before_top[r_head_i[e]];
     end
   end
 
@@ -338,17 +356,25 @@ module opd_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q  <= 1'b0;
-      pick_tid_q    <= '0;
-      pick_urgent_q <= 1'b0;
-      pick_short_q  <= 1'b0;
-      pick_first_q  <= 1'b0;
+      pick_valid_q     <= 1'b0;
+      pick_tid_q       <= '0;
+      pick_urgent_q    <= 1'b0;
+      pick_short_q     <= 1'b0;
+      pick_first_q     <= 1'b0;
+      pick_top_first_q <= 1'b0;
     end else begin
       pick_valid_q  <= pick_any;
       pick_tid_q    <= pick_idx;
       pick_urgent_q <= id_urgent_i[pick_idx];
       pick_short_q  <= short[pick_idx];
       pick_first_q  <= head_first[pick_idx] && !load && !resume;
+
+      // The burst on R becomes the top when it is passed
+      if (preempt) begin
+        pick_top_first_q <= head_first[pick_idx];
+      end else begin
+        pick_top_first_q <= head_top_first[pick_idx] && !resume;
+      end
     end
   end
 
@@ -368,7 +394,7 @@ module opd_rob
   logic [  RobIdxW-1:0] pre_slot;
 
   assign pick_ok = pick_valid_q && !(cur_valid_q && (cur_tid_q == pick_tid_q)) &&
-                   !(park_valid_q && (park_tid_q == pick_tid_q));
+                   !parked_ids_q[pick_tid_q];
 
   // The next burst of the same ID follows without a new pick
   assign succ = next_i[cur_q];
@@ -418,15 +444,16 @@ module opd_rob
   // the normal burst resumes after the last urgent beat. An urgent burst that
   // can send in full also passes an urgent or lent burst that entered after
   // it, or one that cannot send in full and so waits for reads between its
-  // lines. pick_first_q is cleared when R changes hands in the pick cycle, and
-  // full_ok_q is a cycle late, so a stale view only moves a pass by a cycle.
+  // lines. A passed burst is pushed on the park stack, whether or not it has
+  // passed another itself. pick_first_q is cleared when R changes hands in
+  // the pick cycle, pick_top_first_q when the top resumes, and full_ok_q is a
+  // cycle late. A stale view only delays a pass to the next line end.
   logic cur_short;
-  logic park_short;
+  logic top_short;
 
   assign cur_short = (cur_hot_q & ~full_ok_q) != '0;
-  assign park_short = !full_ok_q[park_q];
-  assign preempt = interleave_i && cur_valid_q && !line_open_q && !park_valid_q && pick_ok &&
-                   pick_urgent_q &&
+  assign top_short = (park_top_hot_q & ~full_ok_q) != '0;
+  assign preempt = interleave_i && cur_valid_q && !line_open_q && pick_ok && pick_urgent_q &&
                    (!id_urgent_i[cur_tid_q] || (!pick_short_q && (pick_first_q || cur_short)));
 
   always_comb begin
@@ -436,12 +463,12 @@ module opd_rob
     load_burst = r_head_i[pick_tid_q];
     if (preempt) begin
       load = 1'b1;
-    end else if (park_valid_q) begin
+    end else if (park_valid_q[0]) begin
       if (burst_done) begin
-        // A parked urgent burst goes on first, and an older one passes it
-        // again, as does one that can send in full a parked burst that cannot
+        // The pick goes ahead of the top parked burst only if it would pass it
         if (pick_ok && pick_urgent_q &&
-            (!id_urgent_i[park_tid_q] || (!pick_short_q && park_short))) begin
+            (!id_urgent_i[park_q[0].tid] ||
+             (!pick_short_q && (pick_top_first_q || top_short)))) begin
           load = 1'b1;
         end else begin
           resume = 1'b1;
@@ -735,26 +762,17 @@ module opd_rob
   // grant of the next line when the burst has no further slot yet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q    <= 1'b0;
-      cur_q          <= '0;
-      cur_hot_q      <= Bursts'(1);
-      cur_tid_q      <= '0;
-      cur_rec_q      <= '0;
-      slot_q         <= '0;
-      slot_ok_q      <= 1'b0;
-      started_q      <= 1'b0;
-      addr_q         <= '0;
-      left_q         <= '0;
-      line_open_q    <= 1'b0;
-      park_valid_q   <= 1'b0;
-      park_q         <= '0;
-      park_tid_q     <= '0;
-      park_rec_q     <= '0;
-      park_slot_q    <= '0;
-      park_slot_ok_q <= 1'b0;
-      park_started_q <= 1'b0;
-      park_addr_q    <= '0;
-      park_left_q    <= '0;
+      cur_valid_q <= 1'b0;
+      cur_q       <= '0;
+      cur_hot_q   <= Bursts'(1);
+      cur_tid_q   <= '0;
+      cur_rec_q   <= '0;
+      slot_q      <= '0;
+      slot_ok_q   <= 1'b0;
+      started_q   <= 1'b0;
+      addr_q      <= '0;
+      left_q      <= '0;
+      line_open_q <= 1'b0;
     end else begin
       if (advance != 2'd0) begin
         started_q   <= !burst_done;
@@ -765,19 +783,7 @@ module opd_rob
       end
 
       if (preempt) begin
-        park_valid_q   <= 1'b1;
-        park_q         <= cur_q;
-        park_tid_q     <= cur_tid_q;
-        park_rec_q     <= cur_rec_q;
-        park_slot_q    <= (!slot_ok_q && grant_i && (grant_burst_i == cur_q)) ? alloc_slot : slot_q;
-        park_slot_ok_q <= slot_ok_q || (grant_i && (grant_burst_i == cur_q));
-        park_started_q <= started_q;
-        park_addr_q    <= addr_q;
-        park_left_q    <= left_q;
-        started_q      <= 1'b0;
-      end else if (park_valid_q && !park_slot_ok_q && grant_i && (grant_burst_i == park_q)) begin
-        park_slot_q    <= alloc_slot;
-        park_slot_ok_q <= 1'b1;
+        started_q <= 1'b0;
       end
 
       if (load) begin
@@ -789,17 +795,15 @@ module opd_rob
         slot_q      <= first_slot_q[load_burst];
         slot_ok_q   <= (held_q[load_burst] != '0);
       end else if (resume) begin
-        park_valid_q <= 1'b0;
-        cur_q <= park_q;
-        cur_hot_q <= Bursts'(1) << park_q;
-        cur_tid_q <= park_tid_q;
-        cur_rec_q <= park_rec_q;
-        slot_q       <= (!park_slot_ok_q && grant_i && (grant_burst_i == park_q)) ?
-            alloc_slot : park_slot_q;
-        slot_ok_q <= park_slot_ok_q || (grant_i && (grant_burst_i == park_q));
-        started_q <= park_started_q;
-        addr_q <= park_addr_q;
-        left_q <= park_left_q;
+        cur_q     <= park_next[0].burst;
+        cur_hot_q <= park_top_hot_q;
+        cur_tid_q <= park_next[0].tid;
+        cur_rec_q <= park_next[0].rec;
+        slot_q    <= park_next[0].slot;
+        slot_ok_q <= park_next[0].slot_ok;
+        started_q <= park_next[0].started;
+        addr_q    <= park_next[0].addr;
+        left_q    <= park_next[0].left;
       end else if (burst_done) begin
         cur_valid_q <= 1'b0;
         slot_ok_q   <= 1'b0;
@@ -815,6 +819,60 @@ module opd_rob
         slot_q    <= alloc_slot;
         slot_ok_q <= 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Park stack
+  // ===========================================================================
+
+  // A push shifts every entry down and a pop shifts them up, so the resume
+  // reads fixed registers. Every entry takes the late grant of its own burst.
+  always_comb begin
+    for (int p = 0; p < ParkDepth; p++) begin
+      park_next[p] = park_q[p];
+      if (park_valid_q[p] && !park_q[p].slot_ok && grant_i &&
+          (grant_burst_i == park_q[p].burst)) begin
+        park_next[p].slot    = alloc_slot;
+        park_next[p].slot_ok = 1'b1;
+      end
+    end
+
+    park_cur.burst   = cur_q;
+    park_cur.tid     = cur_tid_q;
+    park_cur.rec     = cur_rec_q;
+    park_cur.slot    = (!slot_ok_q && grant_i && (grant_burst_i == cur_q)) ? alloc_slot : slot_q;
+    park_cur.slot_ok = slot_ok_q || (grant_i && (grant_burst_i == cur_q));
+    park_cur.started = started_q;
+    park_cur.addr    = addr_q;
+    park_cur.left    = left_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_q         <= '0;
+      park_valid_q   <= '0;
+      park_top_hot_q <= '0;
+      parked_ids_q   <= '0;
+    end else if (preempt) begin
+      park_q[0]       <= park_cur;
+      park_valid_q[0] <= 1'b1;
+      for (int p = 1; p < ParkDepth; p++) begin
+        park_q[p]       <= park_next[p-1];
+        park_valid_q[p] <= park_valid_q[p-1];
+      end
+      park_top_hot_q          <= cur_hot_q;
+      parked_ids_q[cur_tid_q] <= 1'b1;
+    end else if (resume) begin
+      for (int p = 0; p < ParkDepth - 1; p++) begin
+        park_q[p]       <= park_next[p+1];
+        park_valid_q[p] <= park_valid_q[p+1];
+      end
+      park_valid_q[ParkDepth-1]   <= 1'b0;
+      park_top_hot_q              <= Bursts'(1) << park_q[1].burst;
+      parked_ids_q[park_q[0].tid] <= 1'b0;
+    end else begin
+      park_q <= park_next;
     end
   end
 
@@ -977,25 +1035,113 @@ module opd_rob
       slot_normal_q & ~free_q
   )));
 
-  // Beats of a burst are contiguous
+  // Parked bursts seen from R alone, with the bursts parked below each one
+  // and the place at which it left R
+  logic [ Bursts-1:0]              seen_parked_q;
+  logic [ Bursts-1:0]              seen_below_q  [Bursts];
+  logic [ Bursts-1:0][  PageW-1:0] seen_addr_q;
+  logic [ Bursts-1:0][AxiLenW-1:0] seen_left_q;
+  logic                            resumed_q;
+  logic [PortIds-1:0]              stack_ids;
+  logic                            stack_repeat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_parked_q <= '0;
+      seen_below_q  <= '{default: '0};
+      seen_addr_q   <= '0;
+      seen_left_q   <= '0;
+      resumed_q     <= 1'b0;
+    end else begin
+      if (load && cur_valid_q && !burst_done) begin
+        seen_parked_q[cur_q] <= 1'b1;
+        seen_below_q[cur_q]  <= seen_parked_q;
+        seen_addr_q[cur_q]   <= addr;
+        seen_left_q[cur_q]   <= left;
+      end
+      if (resume) begin
+        seen_parked_q[park_q[0].burst] <= 1'b0;
+      end
+      resumed_q <= resume;
+    end
+  end
+
+  always_comb begin
+    stack_ids    = '0;
+    stack_repeat = 1'b0;
+    for (int p = 0; p < ParkDepth; p++) begin
+      if (park_valid_q[p]) begin
+        stack_repeat |= stack_ids[park_q[p].tid];
+        stack_ids[park_q[p].tid] = 1'b1;
+      end
+    end
+  end
+
+  // Beats of a burst are contiguous, and a parked burst goes on where it left
   a_burst_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cur_valid_q && !burst_done && !preempt |=> cur_valid_q && $stable(
       cur_q
   ));
 
-  // Only urgent bursts pass, and an urgent burst only when it entered first
-  // or the burst it passes cannot send in full
+  a_resume_in_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resumed_q |-> cur_valid_q && (addr == seen_addr_q[cur_q]) && (left == seen_left_q[cur_q]));
+
+  // Only urgent bursts pass, and an urgent burst passes another urgent or lent
+  // burst only when it can send in full and entered first or the burst it
+  // passes cannot send in full
   a_preempt_normal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     preempt |-> !line_open_q && pick_urgent_q &&
-                (!id_urgent_i[cur_tid_q] || older_q[cur_q][r_head_i[pick_tid_q]] || cur_short));
+                (!id_urgent_i[cur_tid_q] ||
+                 (!pick_short_q && (older_q[cur_q][r_head_i[pick_tid_q]] || cur_short))));
 
+  // A burst goes ahead of the top parked burst by the same rule
   a_parked_by_urgent :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q && load |-> pick_urgent_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    park_valid_q[0] && load && !preempt |-> pick_urgent_q &&
+      (!id_urgent_i[park_q[0].tid] ||
+       (!pick_short_q && (older_q[park_q[0].burst][r_head_i[pick_tid_q]] ||
+                          !full_ok_q[park_q[0].burst]))));
 
+  // The stack fills from entry 0 and never waits on an idle R
   a_park_resumes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q |-> cur_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (park_valid_q != '0) |-> cur_valid_q && park_valid_q[0] &&
+      ((park_valid_q & (park_valid_q + 1'b1)) == '0) &&
+      (park_top_hot_q == (Bursts'(1) << park_q[0].burst)));
+
+  // A burst that waits for the grant of its next slot holds no slot, so a
+  // grant to a parked burst is never lost
+  a_slot_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cur_valid_q && !slot_ok_q |-> empty_q[cur_q]);
+
+  for (genvar p = 0; p < ParkDepth; p++) begin : g_park_chk
+    a_park_slot_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park_valid_q[p] && !park_q[p].slot_ok |-> empty_q[park_q[p].burst]);
+  end
+
+  // The burst on R, the parked bursts and the pick have distinct IDs, so a
+  // push always finds a free entry
+  a_park_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) preempt |-> !park_valid_q[ParkDepth-1]);
+
+  // Parked IDs are distinct and differ from the ID on R
+  a_park_ids :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (parked_ids_q == stack_ids) && !stack_repeat && !(cur_valid_q && parked_ids_q[cur_tid_q]));
+
+  // While bursts are parked, R goes only to an urgent pick or to the burst
+  // parked last
+  a_park_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (seen_parked_q != '0) && (load || resume) |->
+      (load && pick_urgent_q && !seen_parked_q[load_burst]) ||
+      (resume && seen_parked_q[park_q[0].burst] &&
+       ((seen_parked_q & ~seen_below_q[park_q[0].burst]) == (Bursts'(1) << park_q[0].burst))));
 
   logic [RobIdxW-1:0] pre_slot_q;
 

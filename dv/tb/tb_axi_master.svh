@@ -26,7 +26,7 @@ class tb_axi_master;
 
   // Read return
   tb_axi_txn        r_holder;
-  tb_axi_txn        r_paused;
+  tb_axi_txn        r_paused      [$];
   tb_axi_txn        admit_queue   [$];
 
   // Read limits of the port, urgent and normal class
@@ -203,7 +203,7 @@ class tb_axi_master;
     w_valid     = 1'b0;
     w_beat      = 0;
     r_holder    = null;
-    r_paused    = null;
+    r_paused.delete();
     admit_queue.delete();
     reads_open  = 0;
     writes_open = 0;
@@ -336,7 +336,7 @@ class tb_axi_master;
       end
     end
     note_r_wait(txn, r_holder);
-    note_r_wait(txn, r_paused);
+    foreach (r_paused[i]) note_r_wait(txn, r_paused[i]);
   endfunction
 
   // A normal burst that takes R may delay every read of another ID still waiting
@@ -353,32 +353,35 @@ class tb_axi_master;
   endfunction
 
   // Beats of one burst stay together, except that an urgent burst may take R
-  // at a line boundary of a burst of another ID, which resumes afterwards
+  // at a line boundary of a burst of another ID, which resumes afterwards.
+  // Paused bursts resume last paused first.
   function void check_r_order(tb_axi_txn txn);
     tb_axi_txn paused;
     if (txn == r_holder) return;
 
-    if (r_holder == null && r_paused == null) begin
+    if (r_holder == null && r_paused.size() == 0) begin
       start_burst(txn);
       return;
     end
-    if (r_holder == null && txn == r_paused) begin
-      r_holder = r_paused;
-      r_paused = null;
+    if (r_holder == null && txn == r_paused[$]) begin
+      r_holder = r_paused.pop_back();
       return;
     end
 
-    paused = (r_holder != null) ? r_holder : r_paused;
-    if ((r_holder == null || r_paused == null) && may_interleave(txn, paused)) begin
+    paused = (r_holder != null) ? r_holder : r_paused[$];
+    if (may_interleave(txn, paused)) begin
       model.hit("urgent burst interleaved on R");
-      r_paused = paused;
+      if (r_holder != null) begin
+        if (r_paused.size() != 0) model.hit("urgent burst interleaved on R over a paused burst");
+        r_paused.push_back(r_holder);
+      end
       start_burst(txn);
       return;
     end
 
     tb_log::error($sformatf("port %0d: R beat %0d of %s while %s holds R at beat %0d", port,
                             txn.rdata.size(), txn.text(), paused.text(), paused.rdata.size()));
-    r_paused = null;
+    r_paused.delete();
     r_holder = txn;
   endfunction
 
