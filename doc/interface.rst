@@ -704,7 +704,8 @@ except for L_U and L_N, which count lines.
        counted in B_old instead. A read counts as lent by its line from the
        first cycle in which it is outstanding and a read of one of its lines
        that entered its port tables in the same cycle or later is urgent or
-       lent
+       lent. The queued writes that these reads and those of B_old wait for
+       are added as given below the bound table
 
 The bound of each class is given in the table below.
 
@@ -755,8 +756,18 @@ line only while more than eight entries are free, so eight entries are kept
 for urgent lines. A normal line that is lent the class after it entered the
 queue still occupies a normal entry, so all 64 entries can hold urgent lines.
 An urgent line that then finds no free entry waits in its port until one
-frees, and the lines ahead of it are counted in L_U. Urgent writes, and the
-writes that a lent read lends its class to, are not counted in L_U.
+frees, and the lines ahead of it are counted in L_U.
+
+A read counted in B_old or L_U can wait for the queued writes to its lines
+that are older than the read in the order of section 6.2, because it must
+return their data, and it lends its class to them. These writes are older
+work of the urgent class. L_U therefore also counts one line for every such
+write that had not been issued to the DRAM (WR or WRA) when the urgent read
+entered its port tables, which includes a write that entered the write
+queue later but still ahead of the read. A write that several of these
+reads wait for is counted once. Each adds 4 cycles like a read line, with
+the same assumption that the lines spread over the banks of a rank. Other
+writes, urgent writes among them, are not counted in L_U.
 
 A waiting scrub read or scrub writeback enters its queue in the first cycle
 in which the queue can take it. Between the port lines of the two classes

@@ -321,6 +321,23 @@ its port and ID are both outstanding. The lend to a burst that holds R while
 ``QOS.interleave_off`` is set is not tracked, so such a burst is not
 counted. The count is printed on the error line of a read over its bound.
 
+``L_U`` also holds the queued writes that the counted reads and the reads of
+``B_old`` wait for. The model keeps the writes of each line in the order of
+their AW handshakes, which is their queue order while the outstanding writes
+of a line share a port and ID, as the random traffic keeps them. It takes
+every WR or WRA on the DFI, decoded with the address map and the row of the
+last ACT to its bank, as the issue of the oldest write of its line not yet
+issued, and passes over one that finds no such write. For each line of those
+reads it counts back from the newest write that the read may have waited for
+to the first write issued before the urgent read entered. A read with
+checked data names that write as the newest version its beats match, and
+for any other read every write up to its completion, or up to that of the
+urgent read, is taken. The writes are printed beside ``L_U`` on the error
+line, and each test that counted any prints their total, the urgent reads
+concerned and the largest count on a ``RESULT`` line. A WR replayed after
+an alert is taken for the next write of its line, so a count can then be
+one short for each replay.
+
 A read that is not an urgent one-line read may also take until the
 completion of the previous read of its port and ID plus ``2n + B_R + B_N``
 cycles, and a write until the previous B of its port plus ``2n``. The
@@ -3603,6 +3620,8 @@ is zero.
      - ``s6_same_id``, ``urgent_bound_qos``
    * - Urgent bound extended by the urgent load (``L_U`` above 3)
      - ``rand_ids``, ``irq_counters``
+   * - Urgent bound counted queued writes of a waited line
+     - ``admit_rand``, ``lend_rob_long``, ``urgent_rob_hold``
 
 15.3 Results
 ------------
@@ -3689,8 +3708,11 @@ the table below.
        cannot send in full, three urgent reads took 965 to 971 cycles
        against bounds of 502 to 554
    * - ``admit_rand`` seed 8
-     - Fail
-     - One urgent read over its bound, 356 cycles against 354 (known issue)
+     - Pass
+     - No read over its bound. 30,655 queued writes counted in ``L_U`` over
+       1,703 urgent reads, at most 66 in one. The urgent read that waited for
+       the writes of a line of an older burst of its ID took 356 cycles
+       against a bound of 442, with 22 writes counted
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In
@@ -3714,6 +3736,10 @@ that subtracts it instead of adding it. ``rand_ids`` seed 1 then reported
 33 urgent reads over their bound instead of 2. ``urgent_bound`` keeps its
 own check of the 128-cycle figure outside a refresh, and none of its reads
 has more than three lines in ``L_U``.
+
+The count of queued writes in ``L_U`` was shown to matter in a copy of the
+testbench that leaves it out of the bound. ``admit_rand`` seed 8 then failed
+one urgent read, 356 cycles against 354, as it did before the count.
 
 16. Coverage
 ============

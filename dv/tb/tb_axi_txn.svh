@@ -23,6 +23,7 @@ class tb_version;
   longint              b_cycle;
   int                  port;
   int unsigned         uid;
+  longint              wr_cycle = -1;
 endclass
 
 class tb_axi_txn;
@@ -72,8 +73,13 @@ class tb_axi_txn;
   int                         beats_r_line;
   int                         beats_r_burst;
 
-  // Older urgent and lent read lines of the channel ahead of an urgent read
+  // Older urgent and lent read lines of the channel ahead of an urgent read,
+  // and the queued writes of their lines among them
   int                         lines_urgent;
+  int                         writes_urgent;
+
+  // Newest version of each line that the read may have returned
+  int                         line_newest     [bit [29:0]];
 
   // Lines of the other requests of the channel open at the entry, and L_N
   int                         lines_open;

@@ -45,6 +45,25 @@ class tb_addr_map;
     return result;
   endfunction
 
+  // Inverse of decode, for the commands seen on the DFI
+  function bit [29:0] encode(tb_daddr_t where);
+    bit [29:0] line;
+    int        row_shift;
+    int        bg;
+    int        ba;
+    row_shift = two_ranks ? 12 : 11;
+    bg        = where.bg;
+    ba        = where.ba;
+    if (bank_hash) begin
+      ba ^= where.row & 3;
+      bg ^= (where.row >> 2) & 3;
+    end
+    line = (30'(where.row & ((1 << row_bits) - 1)) << row_shift) | (30'(ba & 3) << 9) |
+        (30'(where.col & 8'h7f) << 2) | 30'(bg & 3);
+    if (two_ranks) line |= 30'(where.rank & 1) << 11;
+    return line;
+  endfunction
+
   // ECC_LOG_ADDR packing {rank, row, ba, bg, col}
   function bit [29:0] log_address(bit [29:0] line);
     tb_daddr_t where;

@@ -54,6 +54,10 @@ class tb_ref_model;
   int unsigned    urgent_alert_reads;
   int unsigned    urgent_promoted_reads;
   int unsigned    urgent_promoted_lines;
+  int unsigned    urgent_write_reads;
+  int unsigned    urgent_write_lines;
+  int             urgent_write_most;
+  int unsigned    writes_unmatched;
   longint         older_worst;
   longint         max_write_latency;
   longint         min_write_margin                 = 1 << 30;
@@ -101,6 +105,14 @@ class tb_ref_model;
   // Lend times by read and depth, valid for one urgent_lines_ahead scan
   longint         lend_found         [longint];
 
+  // Reads counted in B_old or L_U of the last urgent read checked
+  tb_axi_txn      waited_reads       [$];
+
+  // Writes of each line not yet issued on the DFI, oldest first, and the row
+  // that the last ACT opened in each bank
+  tb_version      unwritten          [bit [29:0]][$];
+  int             open_rows          [int];
+
   // Requests from their address handshake to their completion, and reads in
   // the order of their entry until well after their completion
   tb_axi_txn      open_requests      [int unsigned];
@@ -119,6 +131,8 @@ class tb_ref_model;
     image.delete();
     owners.delete();
     last_seen.delete();
+    unwritten.delete();
+    open_rows.delete();
   endfunction
 
   function bit is_urgent(tb_axi_txn txn);
@@ -407,7 +421,8 @@ class tb_ref_model;
   // than the urgent read, was still outstanding then, and was urgent or lent
   // at some time before the urgent read completed, whether by its port and
   // ID or by a line. Reads of its own port and ID are left out, because
-  // B_old already holds them.
+  // B_old already holds them, but they are kept with the counted reads for
+  // the writes that they wait for.
   function int urgent_lines_ahead(tb_axi_txn txn);
     tb_axi_txn other;
     longint    lent;
@@ -415,16 +430,21 @@ class tb_ref_model;
     lines          = 0;
     promoted_lines = 0;
     lend_found.delete();
+    waited_reads.delete();
     foreach (port_txns[p]) begin
       foreach (port_txns[p][i]) begin
         other = port_txns[p][i];
         if (other == txn || other.write || other.decerr || other.dropped) continue;
-        if (other.port == txn.port && other.id == txn.id) continue;
         if (other.t_entry < 0 || other.t_entry > txn.t_entry) continue;
         if (other.t_done >= 0 && other.t_done <= txn.t_entry) continue;
+        if (other.port == txn.port && other.id == txn.id) begin
+          waited_reads.push_back(other);
+          continue;
+        end
         lent = lend_time(other, 0);
         if (lent < 0 || (txn.t_done >= 0 && lent >= txn.t_done)) continue;
         lines += other.lines();
+        waited_reads.push_back(other);
         if (other.t_lent < 0 || (txn.t_done >= 0 && other.t_lent >= txn.t_done))
           promoted_lines += other.lines();
       end
@@ -433,11 +453,93 @@ class tb_ref_model;
     return lines;
   endfunction
 
+  // Newest version of a line that a read may have waited for. A read with
+  // checked data names it, and for any other read every write up to its
+  // completion, or up to that of the urgent read, may be older.
+  function int newest_waited(tb_axi_txn read, bit [29:0] line, longint last);
+    int newest;
+    if (read.line_newest.exists(line)) return read.line_newest[line];
+    if (read.t_done >= 0 && read.t_done < last) last = read.t_done;
+    newest = -1;
+    foreach (image[line].versions[k]) if (image[line].versions[k].aw_cycle <= last) newest = k;
+    return newest;
+  endfunction
+
+  // Writes of the lines of the reads in B_old and L_U, up to the newest
+  // version that each read waited for, that were not yet issued when the
+  // urgent read entered. One line issues its writes in queue order, so the
+  // scan stops at the first write issued before the entry. Content placed by
+  // the backdoor ends it as well.
+  function int queued_writes(tb_axi_txn txn);
+    int        newest[bit [29:0]];
+    bit [29:0] line;
+    int        upto;
+    int        count;
+    tb_version version;
+    foreach (waited_reads[r]) begin
+      foreach (waited_reads[r].segments[s]) begin
+        line = waited_reads[r].segments[s].line;
+        if (!known(line)) continue;
+        upto = newest_waited(waited_reads[r], line, txn.t_done);
+        if (!newest.exists(line) || upto > newest[line]) newest[line] = upto;
+      end
+    end
+
+    count = 0;
+    foreach (newest[key]) begin
+      for (int k = newest[key]; k >= 0; k--) begin
+        version = image[key].versions[k];
+        if (version.port < 0) break;
+        if (version.wr_cycle >= 0 && version.wr_cycle < txn.t_entry) break;
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // A WR or WRA carries the oldest write of its line not yet issued. One
+  // with none left, such as a scrub writeback, is counted and passed over.
+  function void note_command(tb_cmd_t cmd, longint cycle);
+    tb_daddr_t where;
+    tb_version version;
+    bit [29:0] line;
+    int        bank;
+    bank = 16 * (cmd.rank & 1) + 4 * cmd.bg + cmd.ba;
+    if (cmd.kind == CmdAct) begin
+      open_rows[bank] = cmd.row;
+      return;
+    end
+    if (!is_write(cmd.kind) || !open_rows.exists(bank)) return;
+
+    where.rank = cmd.rank;
+    where.bg   = cmd.bg;
+    where.ba   = cmd.ba;
+    where.row  = open_rows[bank];
+    where.col  = cmd.col >> 3;
+    line       = map.encode(where);
+    if (!unwritten.exists(line)) begin
+      writes_unmatched++;
+      return;
+    end
+    version          = unwritten[line].pop_front();
+    version.wr_cycle = cycle;
+    if (unwritten[line].size() == 0) unwritten.delete(line);
+  endfunction
+
   // The 128-cycle budget holds three older urgent lines. Each further line
   // adds a quarter of tFAW (8.5 nCK) stretched by the write slots that may
   // cut in (43 cycles every 64 cycles of read mode), 3.6 cycles rounded up.
+  // The queued writes that the counted reads wait for are charged the same.
   function longint urgent_load_term(tb_axi_txn txn);
-    txn.lines_urgent = urgent_lines_ahead(txn);
+    txn.lines_urgent  = urgent_lines_ahead(txn);
+    txn.writes_urgent = queued_writes(txn);
+    if (txn.writes_urgent != 0) begin
+      hit("urgent bound counted queued writes of a waited line");
+      urgent_write_reads++;
+      urgent_write_lines += txn.writes_urgent;
+      if (txn.writes_urgent > urgent_write_most) urgent_write_most = txn.writes_urgent;
+    end
+    txn.lines_urgent += txn.writes_urgent;
     if (txn.lines_urgent <= urgent_free_lines) return 0;
     hit("urgent bound extended by the urgent load");
     return longint'(urgent_line_cycles) * (txn.lines_urgent - urgent_free_lines);
@@ -517,9 +619,11 @@ class tb_ref_model;
                       older.text(),
                       txn.text()
                       ));
-        $display("       urgent read: entry %0d, last R %0d, B_old %0d, B_U %0d, B_R %0d",
-                 txn.t_entry, txn.t_done, txn.beats_old, txn.beats_urgent,
-                 interleave_off[txn.port] ? txn.beats_r_burst : txn.beats_r_line);
+        $display(
+            "       urgent read: entry %0d, last R %0d, B_old %0d, B_U %0d, B_R %0d, L_U %0d, writes in L_U %0d",
+            txn.t_entry, txn.t_done, txn.beats_old, txn.beats_urgent,
+            interleave_off[txn.port] ? txn.beats_r_burst : txn.beats_r_line, txn.lines_urgent,
+            txn.writes_urgent);
       end
     end
   endfunction
@@ -567,6 +671,7 @@ class tb_ref_model;
       version.uid      = txn.uid;
       if (!image.exists(txn.segments[s].line)) image[txn.segments[s].line] = new();
       image[txn.segments[s].line].versions.push_back(version);
+      unwritten[txn.segments[s].line].push_back(version);
       txn.versions.push_back(version);
 
       if (txn.segments[s].strb != '1) hit("write partial line");
@@ -752,6 +857,7 @@ class tb_ref_model;
     int                    lo;
     int                    hi;
     int                    found;
+    int                    newest;
     longint                seen_by;
     string                 why;
     string                 first_why;
@@ -796,6 +902,19 @@ class tb_ref_model;
       return;
     end
     last_seen[key] = found;
+
+    // Equal beats in several versions leave the order open, so the newest
+    // match bounds the writes that the read waited for
+    newest = found;
+    for (int k = hi; k > found; k--) begin
+      if (beats_match(txn, segment, history.versions[k], why)) begin
+        newest = k;
+        break;
+      end
+    end
+    if (!txn.line_newest.exists(segment.line) || newest > txn.line_newest[segment.line])
+      txn.line_newest[segment.line] = newest;
+
     if (found < history.versions.size() - 1) hit("read saw an older version");
     if (found > 0 && history.versions[found].b_cycle < 0) hit("read saw a write before its B");
     beats_checked += segment.last - segment.first + 1;
@@ -878,8 +997,8 @@ class tb_ref_model;
         $display("       L_N %0d, %0d of them open at the entry, own bound %0d", txn.lines_normal,
                  txn.lines_open, own);
       if (urgent_line)
-        $display("       B_old %0d, B_U %0d, B_R %0d, L_U %0d", txn.beats_old, txn.beats_urgent,
-                 beats_r, txn.lines_urgent);
+        $display("       B_old %0d, B_U %0d, B_R %0d, L_U %0d, writes in L_U %0d", txn.beats_old,
+                 txn.beats_urgent, beats_r, txn.lines_urgent, txn.writes_urgent);
     end
     if (latency > max_read_latency) max_read_latency = latency;
     if (txn.urgent && txn.lines() == 1) begin

@@ -43,6 +43,11 @@ function automatic void finish_test();
         model.max_urgent_latency,
         model.urgent_reads
     );
+  if (model.urgent_write_reads != 0)
+    $display(
+        "RESULT queued writes in L_U: %0d over %0d urgent reads, at most %0d in one, %0d WR without a queued write",
+        model.urgent_write_lines, model.urgent_write_reads, model.urgent_write_most,
+        model.writes_unmatched);
   model.print_cover();
   u_phy.report();
 

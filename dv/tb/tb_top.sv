@@ -263,10 +263,11 @@ module tb_top;
     end
   end
 
-  // REF, ZQCS and update time for the allowances of the model
+  // REF, ZQCS, update time and issued writes for the model
   always @(negedge clk) begin
     if (rst_n && env_ready) begin
       for (int p = 0; p < DfiPhases; p++) begin
+        model.note_command(u_mon.decode(p), longint'(tb_log::cycle));
         for (int r = 0; r < MaxRanks; r++) begin
           if (!dfi_cs_n[p][r] && dfi_act_n[p] && dfi_address[p][16:14] == 3'b110 &&
               !dfi_address[p][10])
