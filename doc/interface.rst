@@ -763,10 +763,11 @@ A read counted in B_old or L_U can wait for the queued writes to its lines
 that are older than the read in the order of section 6.2, because it must
 return their data, and it lends its class to them. These writes are older
 work of the urgent class. L_U therefore also counts one line for every such
-write that had not been issued to the DRAM (WR or WRA) when the urgent read
-entered its port tables, which includes a write that entered the write
-queue later but still ahead of the read. A write that several of these
-reads wait for is counted once. Each adds 4 cycles like a read line, with
+write that is issued to the DRAM (WR or WRA) after the urgent read entered
+its port tables and before its last R beat, which includes a write that
+entered the write queue later but still ahead of the read. A write that is
+not issued in that interval was answered from the write queue and is not
+counted, and a write that several of these reads wait for is counted once. Each adds 4 cycles like a read line, with
 the same assumption that the lines spread over the banks of a rank. Other
 writes, urgent writes among them, are not counted in L_U.
 

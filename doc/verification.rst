@@ -331,7 +331,8 @@ every WR or WRA on the DFI, decoded with the address map and the row of the
 last ACT to its bank, as the issue of the oldest write of its line not yet
 issued, and passes over one that finds no such write. For each line of those
 reads it counts back from the newest write that the read may have waited for
-to the first write issued before the urgent read entered. A read with
+to the first write issued before the urgent read entered, and of those it
+counts the writes issued by the last beat of the urgent read. A read with
 checked data names that write as the newest version its beats match, and
 for any other read every write up to its completion, or up to that of the
 urgent read, is taken. The writes are printed beside ``L_U`` on the error

@@ -466,10 +466,11 @@ class tb_ref_model;
   endfunction
 
   // Writes of the lines of the reads in B_old and L_U, up to the newest
-  // version that each read waited for, that were not yet issued when the
-  // urgent read entered. One line issues its writes in queue order, so the
-  // scan stops at the first write issued before the entry. Content placed by
-  // the backdoor ends it as well.
+  // version that each read waited for, issued on the DFI from the entry of
+  // the urgent read up to now. A write still unissued was forwarded from the
+  // write queue, so the reads did not wait for it. One line issues its
+  // writes in queue order, so the scan stops at the first write issued
+  // before the entry. Content placed by the backdoor ends it as well.
   function int queued_writes(tb_axi_txn txn);
     int        newest[bit [29:0]];
     bit [29:0] line;
@@ -491,7 +492,7 @@ class tb_ref_model;
         version = image[key].versions[k];
         if (version.port < 0) break;
         if (version.wr_cycle >= 0 && version.wr_cycle < txn.t_entry) break;
-        count++;
+        if (version.wr_cycle >= 0) count++;
       end
     end
     return count;
