@@ -626,28 +626,30 @@ package opd_pkg;
 
   typedef struct packed {
     // Registered candidates
-    opd_qcand_grp_t      rd_cas;
-    opd_qcand_grp_t      rd_miss;
-    opd_qcand_grp_t      rmw_cas;
-    opd_qcand_grp_t      wr_cas;
-    opd_qcand_grp_t      wq_miss;
-    opd_qcand_t          fwd;
+    opd_qcand_grp_t            rd_cas;
+    opd_qcand_grp_t            rd_miss;
+    opd_qcand_grp_t            rmw_cas;
+    opd_qcand_grp_t            wr_cas;
+    opd_qcand_grp_t            wq_miss;
+    opd_qcand_t                fwd;
     // CAM hazard of the fresh read, combinational
-    logic                cancel;
+    logic                      cancel;
     // Queue summary
-    logic                rd_any;
-    opd_prio_e           rd_prio;
-    logic                wr_any;
-    opd_prio_e           wr_prio;
-    logic [QIdxW:0]      wr_pending;
-    logic [NumBanks-1:0] urgent_bank;
-    logic [MaxRanks-1:0] urgent_act;
-    logic [MaxRanks-1:0] urgent_rd;
-    logic [NumBanks-1:0] hit_rd;
-    logic [NumBanks-1:0] hit_wr;
-    logic [NumBanks-1:0] hit_aged;
-    logic [NumBanks-1:0] hit_shared;
-    logic [NumBanks-1:0] hit_any;
+    logic                      rd_any;
+    opd_prio_e                 rd_prio;
+    logic                      wr_any;
+    opd_prio_e                 wr_prio;
+    logic [QIdxW:0]            wr_pending;
+    logic [NumBanks-1:0]       urgent_bank;
+    logic [MaxRanks-1:0]       urgent_act;
+    logic [MaxRanks-1:0]       urgent_rd;
+    logic [NumBanks-1:0]       hit_rd;
+    logic [NumBanks-1:0]       hit_wr;
+    // Highest class of the eligible hits per bank, Normal without a hit
+    opd_prio_e [NumBanks-1:0]  hit_rd_prio;
+    opd_prio_e [NumBanks-1:0]  hit_wr_prio;
+    logic [NumBanks-1:0]       hit_shared;
+    logic [NumBanks-1:0]       hit_any;
   } opd_sched_cand_t;
 
   // The one-hot fields repeat the pick for the per-entry and per-bank
@@ -778,6 +780,11 @@ package opd_pkg;
       return PrioUrgent;
     end
     return PrioNormal;
+  endfunction
+
+  // Highest priority of a set from the OR of its aged, urgent and aged urgent flags
+  function automatic opd_prio_e flag_prio(logic aged, logic urgent, logic aged_urgent);
+    return opd_prio_e'({aged, aged ? aged_urgent : urgent});
   endfunction
 
   // ===========================================================================
