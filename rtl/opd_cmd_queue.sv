@@ -141,7 +141,7 @@ module opd_cmd_queue
   logic       [NumBanks-1:0] rd_hit_one;
   logic       [NumBanks-1:0] rd_hit_two;
   logic       [NumBanks-1:0] rd_hit_elig;
-  logic       [NumBanks-1:0] rd_hit_aged;
+  opd_prio_e  [NumBanks-1:0] rd_hit_prio;
   logic                      wr_any;
   opd_prio_e                 wr_prio;
   logic                      rmw_any;
@@ -154,7 +154,8 @@ module opd_cmd_queue
   logic       [NumBanks-1:0] wq_hit_rmw;
   logic       [NumBanks-1:0] wq_hit_one;
   logic       [NumBanks-1:0] wq_hit_two;
-  logic       [NumBanks-1:0] wq_hit_aged;
+  opd_prio_e  [NumBanks-1:0] wq_hit_wr_prio;
+  opd_prio_e  [NumBanks-1:0] wq_hit_rmw_prio;
   logic       [MaxRanks-1:0] rd_rank_busy;
   logic       [MaxRanks-1:0] wq_rank_busy;
   logic                      rd_urgent_any;
@@ -206,7 +207,7 @@ module opd_cmd_queue
       .hit_one_o       (rd_hit_one),
       .hit_two_o       (rd_hit_two),
       .hit_elig_o      (rd_hit_elig),
-      .hit_aged_o      (rd_hit_aged),
+      .hit_prio_o      (rd_hit_prio),
       .rank_busy_o     (rd_rank_busy),
       .urgent_any_o    (rd_urgent_any)
   );
@@ -259,7 +260,8 @@ module opd_cmd_queue
       .hit_rmw_o      (wq_hit_rmw),
       .hit_one_o      (wq_hit_one),
       .hit_two_o      (wq_hit_two),
-      .hit_aged_o     (wq_hit_aged),
+      .hit_wr_prio_o  (wq_hit_wr_prio),
+      .hit_rmw_prio_o (wq_hit_rmw_prio),
       .rank_busy_o    (wq_rank_busy),
       .urgent_any_o   (wq_urgent_any)
   );
@@ -282,9 +284,20 @@ module opd_cmd_queue
   assign cand_o.urgent_rd   = rd_urgent_rd | wq_urgent_rd;
   assign cand_o.hit_rd      = rd_hit_elig | wq_hit_rmw;
   assign cand_o.hit_wr      = wq_hit_wr;
-  assign cand_o.hit_aged    = rd_hit_aged | wq_hit_aged;
   assign cand_o.hit_shared  = rd_hit_two | wq_hit_two | (rd_hit_one & wq_hit_one);
   assign cand_o.hit_any     = rd_hit_one | wq_hit_one;
+
+  // RMW reads count in the read direction
+  opd_prio_e [NumBanks-1:0] hit_rd_prio;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      hit_rd_prio[b] = (rd_hit_prio[b] > wq_hit_rmw_prio[b]) ? rd_hit_prio[b] : wq_hit_rmw_prio[b];
+    end
+  end
+
+  assign cand_o.hit_rd_prio = hit_rd_prio;
+  assign cand_o.hit_wr_prio = wq_hit_wr_prio;
 
   assign rank_pending_o     = rd_rank_busy | wq_rank_busy;
   assign urgent_pending_o   = rd_urgent_any | wq_urgent_any;

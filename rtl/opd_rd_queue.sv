@@ -72,7 +72,7 @@ module opd_rd_queue
     output logic      [NumBanks-1:0] hit_one_o,
     output logic      [NumBanks-1:0] hit_two_o,
     output logic      [NumBanks-1:0] hit_elig_o,
-    output logic      [NumBanks-1:0] hit_aged_o,
+    output opd_prio_e [NumBanks-1:0] hit_prio_o,
 
     // Rank activity
     output logic [MaxRanks-1:0] rank_busy_o,
@@ -599,7 +599,7 @@ module opd_rd_queue
   logic      [NumBanks-1:0] hit_one_d;
   logic      [NumBanks-1:0] hit_two_d;
   logic      [NumBanks-1:0] hit_elig_d;
-  logic      [NumBanks-1:0] hit_aged_d;
+  opd_prio_e [NumBanks-1:0] hit_prio_d;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
   always_comb begin
@@ -613,7 +613,6 @@ module opd_rd_queue
     urgent_act_d  = '0;
     urgent_rd_d   = '0;
     hit_elig_d    = '0;
-    hit_aged_d    = '0;
     bank_hits     = '{default: '0};
     for (int i = 0; i < Depth; i++) begin
       if (urgent_dram[i]) begin
@@ -631,13 +630,16 @@ module opd_rd_queue
       // Hits that can issue now guard their row against a PRE
       if (cas_elig[i]) begin
         hit_elig_d[bank_index(daddr_q[i])] = 1'b1;
-        if (aged_q[i]) begin
-          hit_aged_d[bank_index(daddr_q[i])] = 1'b1;
-        end
       end
     end
     for (int b = 0; b < NumBanks; b++) begin
+      logic [Depth-1:0] in_bank;
+      for (int i = 0; i < Depth; i++) begin
+        in_bank[i] = cas_elig[i] && (bank_index(daddr_q[i]) == BankW'(b));
+      end
       {hit_two_d[b], hit_one_d[b]} = any_and_two(RdqDepth'(bank_hits[b]));
+      hit_prio_d[b] = flag_prio(|(in_bank & aged_q), |(in_bank & urgent),
+                                |(in_bank & aged_q & urgent));
     end
 
     if (ins_urgent) begin
@@ -660,7 +662,7 @@ module opd_rd_queue
       hit_one_o     <= '0;
       hit_two_o     <= '0;
       hit_elig_o    <= '0;
-      hit_aged_o    <= '0;
+      hit_prio_o    <= {NumBanks{PrioNormal}};
     end else begin
       any_o         <= any_d;
       prio_o        <= prio_d;
@@ -670,7 +672,7 @@ module opd_rd_queue
       hit_one_o     <= hit_one_d;
       hit_two_o     <= hit_two_d;
       hit_elig_o    <= hit_elig_d;
-      hit_aged_o    <= hit_aged_d;
+      hit_prio_o    <= hit_prio_d;
     end
   end
 

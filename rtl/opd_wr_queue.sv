@@ -75,7 +75,8 @@ module opd_wr_queue
     output logic      [NumBanks-1:0] hit_rmw_o,
     output logic      [NumBanks-1:0] hit_one_o,
     output logic      [NumBanks-1:0] hit_two_o,
-    output logic      [NumBanks-1:0] hit_aged_o,
+    output opd_prio_e [NumBanks-1:0] hit_wr_prio_o,
+    output opd_prio_e [NumBanks-1:0] hit_rmw_prio_o,
 
     // Rank activity
     output logic [MaxRanks-1:0] rank_busy_o,
@@ -644,7 +645,8 @@ module opd_wr_queue
   logic      [NumBanks-1:0] hit_rmw_d;
   logic      [NumBanks-1:0] hit_one_d;
   logic      [NumBanks-1:0] hit_two_d;
-  logic      [NumBanks-1:0] hit_aged_d;
+  opd_prio_e [NumBanks-1:0] hit_wr_prio_d;
+  opd_prio_e [NumBanks-1:0] hit_rmw_prio_d;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
   assign wr_elig  = wr_cas_elig | (miss_elig & ~rmw_wait);
@@ -662,7 +664,6 @@ module opd_wr_queue
     urgent_rd_d   = '0;
     hit_wr_d      = '0;
     hit_rmw_d     = '0;
-    hit_aged_d    = '0;
     bank_hits     = '{default: '0};
     for (int j = 0; j < Depth; j++) begin
       // An urgent write chained behind an older write of its line does not
@@ -687,42 +688,53 @@ module opd_wr_queue
       if (rmw_cas_elig[j]) begin
         hit_rmw_d[bank_index(daddr_q[j])] = 1'b1;
       end
-      if ((wr_cas_elig[j] || rmw_cas_elig[j]) && aged_q[j]) begin
-        hit_aged_d[bank_index(daddr_q[j])] = 1'b1;
-      end
     end
     for (int b = 0; b < NumBanks; b++) begin
+      logic [Depth-1:0] in_bank;
+      logic [Depth-1:0] wr_in;
+      logic [Depth-1:0] rmw_in;
+      for (int j = 0; j < Depth; j++) begin
+        in_bank[j] = bank_index(daddr_q[j]) == BankW'(b);
+      end
+      wr_in  = in_bank & wr_cas_elig;
+      rmw_in = in_bank & rmw_cas_elig;
       {hit_two_d[b], hit_one_d[b]} = any_and_two(WrqDepth'(bank_hits[b]));
+      hit_wr_prio_d[b] = flag_prio(|(wr_in & aged_q), |(wr_in & urgent),
+                                   |(wr_in & aged_q & urgent));
+      hit_rmw_prio_d[b] = flag_prio(|(rmw_in & aged_q), |(rmw_in & urgent),
+                                    |(rmw_in & aged_q & urgent));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_any_o      <= 1'b0;
-      wr_prio_o     <= PrioNormal;
-      rmw_any_o     <= 1'b0;
-      rmw_prio_o    <= PrioNormal;
-      urgent_bank_o <= '0;
-      urgent_act_o  <= '0;
-      urgent_rd_o   <= '0;
-      hit_wr_o      <= '0;
-      hit_rmw_o     <= '0;
-      hit_one_o     <= '0;
-      hit_two_o     <= '0;
-      hit_aged_o    <= '0;
+      wr_any_o       <= 1'b0;
+      wr_prio_o      <= PrioNormal;
+      rmw_any_o      <= 1'b0;
+      rmw_prio_o     <= PrioNormal;
+      urgent_bank_o  <= '0;
+      urgent_act_o   <= '0;
+      urgent_rd_o    <= '0;
+      hit_wr_o       <= '0;
+      hit_rmw_o      <= '0;
+      hit_one_o      <= '0;
+      hit_two_o      <= '0;
+      hit_wr_prio_o  <= {NumBanks{PrioNormal}};
+      hit_rmw_prio_o <= {NumBanks{PrioNormal}};
     end else begin
-      wr_any_o      <= wr_any_d;
-      wr_prio_o     <= wr_level;
-      rmw_any_o     <= rmw_any_d;
-      rmw_prio_o    <= rmw_level;
-      urgent_bank_o <= urgent_bank_d;
-      urgent_act_o  <= urgent_act_d;
-      urgent_rd_o   <= urgent_rd_d;
-      hit_wr_o      <= hit_wr_d;
-      hit_rmw_o     <= hit_rmw_d;
-      hit_one_o     <= hit_one_d;
-      hit_two_o     <= hit_two_d;
-      hit_aged_o    <= hit_aged_d;
+      wr_any_o       <= wr_any_d;
+      wr_prio_o      <= wr_level;
+      rmw_any_o      <= rmw_any_d;
+      rmw_prio_o     <= rmw_level;
+      urgent_bank_o  <= urgent_bank_d;
+      urgent_act_o   <= urgent_act_d;
+      urgent_rd_o    <= urgent_rd_d;
+      hit_wr_o       <= hit_wr_d;
+      hit_rmw_o      <= hit_rmw_d;
+      hit_one_o      <= hit_one_d;
+      hit_two_o      <= hit_two_d;
+      hit_wr_prio_o  <= hit_wr_prio_d;
+      hit_rmw_prio_o <= hit_rmw_prio_d;
     end
   end
 

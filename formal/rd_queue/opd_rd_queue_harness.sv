@@ -93,11 +93,13 @@ module opd_rd_queue_harness
   logic       [MaxRanks-1:0] urgent_rd;
   logic       [NumBanks-1:0] hit_one;
   logic       [NumBanks-1:0] hit_two;
-  logic       [NumBanks-1:0] hit_elig;
-  logic       [NumBanks-1:0] hit_aged;
   logic       [MaxRanks-1:0] rank_busy;
   logic                      urgent_any;
   opd_widx_t                 chain_lend;
+
+  // Per-bank hit summary, checked against the reference
+  logic       [NumBanks-1:0] hit_elig;
+  opd_prio_e  [NumBanks-1:0] hit_prio;
 
   opd_rd_queue #(
     .Depth(Depth)
@@ -140,7 +142,7 @@ module opd_rd_queue_harness
     .hit_one_o       (hit_one),
     .hit_two_o       (hit_two),
     .hit_elig_o      (hit_elig),
-    .hit_aged_o      (hit_aged),
+    .hit_prio_o      (hit_prio),
     .rank_busy_o     (rank_busy),
     .urgent_any_o    (urgent_any)
   );
@@ -367,6 +369,53 @@ module opd_rd_queue_harness
       cas_q     <= cas_next;
       miss_q    <= miss_next;
       fwd_exp_q <= fwd_next;
+    end
+  end
+
+  // ===========================================================================
+  // Expected hit summary
+  // ===========================================================================
+
+  // Each bank reports whether it holds a read that can issue its CAS, and the
+  // highest class among those reads, a cycle later
+  logic      [NumBanks-1:0] hit_elig_next;
+  opd_prio_e [NumBanks-1:0] hit_prio_next;
+  logic      [NumBanks-1:0] hit_elig_q;
+  opd_prio_e [NumBanks-1:0] hit_prio_q;
+  logic                     hit_summary_ok;
+  logic                     aged_hit;
+
+  always_comb begin
+    hit_elig_next = '0;
+    hit_prio_next = {NumBanks{PrioNormal}};
+    for (int i = 0; i < Depth; i++) begin
+      logic [BankW-1:0] bank;
+      bank = bank_index(held_ins_q[i].daddr);
+      if (cas_elig[i]) begin
+        hit_elig_next[bank] = 1'b1;
+        if (entry_prio[i] > hit_prio_next[bank]) begin
+          hit_prio_next[bank] = entry_prio[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_elig_q <= '0;
+      hit_prio_q <= {NumBanks{PrioNormal}};
+    end else begin
+      hit_elig_q <= hit_elig_next;
+      hit_prio_q <= hit_prio_next;
+    end
+  end
+
+  assign hit_summary_ok = (hit_elig == hit_elig_q) && (hit_prio == hit_prio_q);
+
+  always_comb begin
+    aged_hit = 1'b0;
+    for (int b = 0; b < NumBanks; b++) begin
+      aged_hit |= hit_prio[b] >= PrioAged;
     end
   end
 
@@ -778,6 +827,8 @@ module opd_rd_queue_harness
   assert property (@(posedge clk_i) !rst_ni || fwd_pick_ready);
   a_cands_ordered :
   assert property (@(posedge clk_i) !rst_ni || cands_ok);
+  a_hit_summary :
+  assert property (@(posedge clk_i) !rst_ni || hit_summary_ok);
 
   // No port lend reaches the queue here
   a_no_lend :
@@ -831,6 +882,8 @@ module opd_rd_queue_harness
   cover property (@(posedge clk_i) rst_ni && dependent_pick);
   c_overtaken :
   cover property (@(posedge clk_i) rst_ni && overtaken);
+  c_aged_hit :
+  cover property (@(posedge clk_i) rst_ni && aged_hit);
   if (Fair && (Passes != 0)) begin : g_bound_cover
     c_passed_over :
     cover property (@(posedge clk_i) rst_ni && (|(oldest & pick_vec)) && (pass_q >= pass_t'(2)));
@@ -874,6 +927,8 @@ module opd_rd_queue_harness
     (ctl_i.op == QopFwd) |-> fwd_pick_ready);
   a_cands_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cands_ok);
+  a_hit_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hit_summary_ok);
 
   a_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
@@ -930,6 +985,8 @@ module opd_rd_queue_harness
   cover property (@(posedge clk_i) disable iff (!rst_ni) dependent_pick);
   c_overtaken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) overtaken);
+  c_aged_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) aged_hit);
   if (Fair && (Passes != 0)) begin : g_bound_cover
     c_passed_over :
     cover property (@(posedge clk_i) disable iff (!rst_ni)

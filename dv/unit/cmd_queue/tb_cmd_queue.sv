@@ -189,6 +189,7 @@ module tb_cmd_queue;
   bit          trace;
   longint      trace_until;
   bit          planted;
+  int          planted_bank = -1;
   opd_cas_t    last_write;
   longint      cycle;
   bit          running;
@@ -438,7 +439,8 @@ module tb_cmd_queue;
       "bad_row": begin
         if (bundle.act.valid) begin
           bundle.act.daddr.row = bundle.act.daddr.row ^ 1'b1;
-          planted = 1'b1;
+          planted      = 1'b1;
+          planted_bank = bank_of(bundle.act.daddr);
         end
       end
       default: ;
@@ -485,6 +487,7 @@ module tb_cmd_queue;
         bank_open[cas_bank] = 1'b0;
         hit("auto_precharge");
       end
+      if (cas_bank >= 0 && cas_bank == planted_bank) planted_bank = -1;
     end
 
     // PRE and maintenance
@@ -494,12 +497,21 @@ module tb_cmd_queue;
         pre_bank = int'({bundle.mc.rank, bundle.mc.bg, bundle.mc.ba});
         bank_open[pre_bank]  = 1'b0;
         bank_pre_t[pre_bank] = 4 * cycle + cfg.phy.pre_phase;
+        // A planted row closed before any CAS reached it is planted again
+        if (pre_bank == planted_bank) begin
+          planted      = 1'b0;
+          planted_bank = -1;
+        end
       end
       McPrea: begin
         if (!allow_maint) fail("PREA without a maintenance request");
         for (int b = 0; b < BanksPerRank; b++) begin
           bank_open[int'(bundle.mc.rank)*BanksPerRank+b]  = 1'b0;
           bank_pre_t[int'(bundle.mc.rank)*BanksPerRank+b] = 4 * cycle + cfg.phy.pre_phase;
+        end
+        if (planted_bank >= 0 && planted_bank / BanksPerRank == int'(bundle.mc.rank)) begin
+          planted      = 1'b0;
+          planted_bank = -1;
         end
         hit("prea");
       end
@@ -569,6 +581,88 @@ module tb_cmd_queue;
         fail($sformatf("write %0d (%s, partial %0b) not picked %0d cycles after insertion", id,
                        addr_text(writes[id].daddr), writes[id].partial, write_bound()));
       end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Hit summary
+  // ===========================================================================
+
+  // Highest class of the CAS-eligible hits of each bank, rebuilt from the
+  // queue entries at every clock edge. RMW reads count in the read direction.
+  logic      [NumBanks-1:0] exp_hit_rd;
+  logic      [NumBanks-1:0] exp_hit_wr;
+  opd_prio_e [NumBanks-1:0] exp_rd_prio;
+  opd_prio_e [NumBanks-1:0] exp_wr_prio;
+
+  function automatic opd_prio_e higher(opd_prio_e a, opd_prio_e b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    logic      [NumBanks-1:0] hit_rd;
+    logic      [NumBanks-1:0] hit_wr;
+    opd_prio_e [NumBanks-1:0] rd_prio;
+    opd_prio_e [NumBanks-1:0] wr_prio;
+    hit_rd  = '0;
+    hit_wr  = '0;
+    rd_prio = {NumBanks{PrioNormal}};
+    wr_prio = {NumBanks{PrioNormal}};
+    for (int i = 0; i < RdqDepth; i++) begin
+      opd_prio_e prio;
+      int        b;
+      prio = opd_prio_e'({u_cmd_queue.u_rd_queue.aged_q[i], u_cmd_queue.u_rd_queue.urgent[i]});
+      b    = bank_of(u_cmd_queue.u_rd_queue.daddr_q[i]);
+      if (u_cmd_queue.u_rd_queue.cas_elig[i]) begin
+        hit_rd[b]  = 1'b1;
+        rd_prio[b] = higher(rd_prio[b], prio);
+      end
+    end
+    for (int j = 0; j < WrqDepth; j++) begin
+      opd_prio_e prio;
+      int        b;
+      prio = opd_prio_e'({u_cmd_queue.u_wr_queue.aged_q[j], u_cmd_queue.u_wr_queue.urgent[j]});
+      b    = bank_of(u_cmd_queue.u_wr_queue.daddr_q[j]);
+      if (u_cmd_queue.u_wr_queue.rmw_cas_elig[j]) begin
+        hit_rd[b]  = 1'b1;
+        rd_prio[b] = higher(rd_prio[b], prio);
+      end
+      if (u_cmd_queue.u_wr_queue.wr_cas_elig[j]) begin
+        hit_wr[b]  = 1'b1;
+        wr_prio[b] = higher(wr_prio[b], prio);
+      end
+    end
+    exp_hit_rd  <= hit_rd;
+    exp_hit_wr  <= hit_wr;
+    exp_rd_prio <= rd_prio;
+    exp_wr_prio <= wr_prio;
+  end
+
+  function automatic void check_hit_summary();
+    opd_prio_e [NumBanks-1:0] rd_prio = sched_cand.hit_rd_prio;
+    opd_prio_e [NumBanks-1:0] wr_prio = sched_cand.hit_wr_prio;
+    // A planted fault raises the class of the first bank seen with a normal read hit
+    if (plant == "hit_prio" && !planted) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (exp_hit_rd[b] && exp_rd_prio[b] == PrioNormal) begin
+          rd_prio[b] = PrioUrgent;
+          planted    = 1'b1;
+          break;
+        end
+      end
+    end
+    if (sched_cand.hit_rd != exp_hit_rd || sched_cand.hit_wr != exp_hit_wr) begin
+      fail($sformatf("hit_rd %h hit_wr %h, entries give %h and %h", sched_cand.hit_rd,
+                     sched_cand.hit_wr, exp_hit_rd, exp_hit_wr));
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rd_prio[b] != exp_rd_prio[b] || wr_prio[b] != exp_wr_prio[b]) begin
+        fail($sformatf("bank %0d hit classes read %0d write %0d, entries give %0d and %0d", b,
+                       rd_prio[b], wr_prio[b], exp_rd_prio[b], exp_wr_prio[b]));
+      end
+      if (exp_hit_rd[b] && exp_rd_prio[b] != PrioNormal) hit("hit_rd_prio_raised");
+      if (exp_hit_wr[b] && exp_wr_prio[b] != PrioNormal) hit("hit_wr_prio_raised");
+      if (exp_hit_rd[b] && exp_rd_prio[b] == PrioAgedUrgent) hit("hit_rd_prio_aged_urgent");
     end
   endfunction
 
@@ -738,6 +832,7 @@ module tb_cmd_queue;
           end
         end
         monitor_issue();
+        check_hit_summary();
         if (plant != "bad_row") cross_check_rows();
         if (cycle % 16 == 0) check_bounds();
         if (int'(rq_free) > RdqDepth || int'(wq_free) > WrqDepth) fail("free count above depth");
