@@ -167,6 +167,7 @@ module opd_scheduler
   logic [SlotWaitW-1:0] slot_wait_d;
   logic [ SlotLenW-1:0] slot_len_q;
   logic                 slot_hold;
+  logic                 slot_ready;
 
   // Aged urgent reads outrank aged writes, so a steady urgent stream could
   // keep write mode out for good. An aged write kept waiting for SlotWait
@@ -176,6 +177,26 @@ module opd_scheduler
   assign slot_hold = slot_q && (slot_len_q < SlotLenW'(SlotLimit - 1)) && !drain_min_q &&
                      (wr_level >= 2'(PrioAged));
 
+  // A slot is entered only while an aged write can move in write mode, as a
+  // CAS candidate or as a miss whose row no read hit of a higher class
+  // guards. A slot entered for a write whose row is held by such reads would
+  // pass without a write CAS. The result is registered into slot_due_q.
+  always_comb begin
+    slot_ready = 1'b0;
+    for (int r = 0; r < Ranks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        logic      [BankW-1:0] bank;
+        opd_prio_e             prio;
+        bank = BankW'((r * NumBg + g) * BanksPerBg) + BankW'(cand_i.wq_miss[r][g].daddr.ba);
+        prio = cand_i.wq_miss[r][g].prio;
+        slot_ready |= cand_i.wr_cas[r][g].valid && (cand_i.wr_cas[r][g].prio >= PrioAged);
+        slot_ready |= cand_i.wq_miss[r][g].valid && !cand_i.wq_miss[r][g].rmw &&
+                      (prio >= PrioAged) &&
+                      !(cand_i.hit_rd[bank] && (cand_i.hit_rd_prio[bank] > prio));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q      <= 1'b0;
@@ -184,7 +205,7 @@ module opd_scheduler
       slot_len_q  <= '0;
     end else begin
       slot_wait_q <= slot_wait_d;
-      slot_due_q  <= slot_wait_d >= SlotWaitW'(SlotWait);
+      slot_due_q  <= (slot_wait_d >= SlotWaitW'(SlotWait)) && slot_ready;
       if (!write_q && write_now && slot_due_q) begin
         slot_q     <= 1'b1;
         slot_len_q <= '0;
@@ -495,24 +516,48 @@ module opd_scheduler
   opd_qcand_t [ NumMiss-1:0]               miss_cand;
   logic       [ NumMiss-1:0]               miss_rd;
   logic       [ NumMiss-1:0]               act_ok;
+  logic       [ NumMiss-1:0]               act_yield;
   logic       [ NumMiss-1:0]               pre_ok;
   logic       [ NumMiss-1:0][MissKeyW-1:0] miss_key;
   logic       [ NumMiss-1:0]               act_sel;
   logic       [ NumMiss-1:0]               pre_sel;
-  logic       [NumBanks-1:0]               hit_dir;
-
-  assign hit_dir = write_miss_q ? cand_i.hit_wr : cand_i.hit_rd;
 
   // Banks that a DRAM CAS of this bundle may use. A PRE avoids all of them,
   // which keeps the CAS pick off the PRE path at the cost of an occasional
   // late PRE.
-  logic [NumBanks-1:0] cas_banks;
+  logic       [NumBanks-1:0]               cas_banks;
 
   always_comb begin
     cas_banks = '0;
     for (int c = 0; c < NumCas; c++) begin
       if (cas_ok[c] && (cas_op[c] != QopFwd) && !from_wdb[c]) begin
         cas_banks[bank_index(cas_cand[c].daddr)] = 1'b1;
+      end
+    end
+  end
+
+  // Row guards per miss class and bank. A hit of the miss's own direction
+  // holds its row against misses of its class or lower, because each takes
+  // one CAS slot. A hit of the other direction holds it against every miss
+  // while the mode serves that direction, and otherwise against misses of a
+  // lower class. The vectors are formed from registers and the mode copy
+  // alone, so a candidate only indexes them.
+  logic [3:0][BuiltBanks-1:0] guard_rd;
+  logic [3:0][BuiltBanks-1:0] guard_wr;
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int b = 0; b < BuiltBanks; b++) begin
+        logic rd_at;
+        logic rd_above;
+        logic wr_at;
+        logic wr_above;
+        rd_at    = cand_i.hit_rd[b] && (cand_i.hit_rd_prio[b] >= 2'(c));
+        rd_above = cand_i.hit_rd[b] && (cand_i.hit_rd_prio[b] > 2'(c));
+        wr_at    = cand_i.hit_wr[b] && (cand_i.hit_wr_prio[b] >= 2'(c));
+        wr_above = cand_i.hit_wr[b] && (cand_i.hit_wr_prio[b] > 2'(c));
+        guard_rd[c][b] = rd_at || (write_miss_q ? cand_i.hit_wr[b] : wr_above);
+        guard_wr[c][b] = wr_at || (write_miss_q ? rd_above : cand_i.hit_rd[b]);
       end
     end
   end
@@ -527,29 +572,56 @@ module opd_scheduler
       end
     end
 
+    // Of a read and a write miss of one group in one bank, the miss of the
+    // direction not in use leaves the ACT to the other while that one's class
+    // is at least its own, to avoid opening a row for a CAS that the mode
+    // cannot issue. A write slot keeps the read miss out of that bank.
+    act_yield = '0;
+    for (int group = 0; group < BuiltGroups; group++) begin
+      int unsigned rd;
+      int unsigned wr;
+      rd = group;
+      wr = BuiltGroups + group;
+      if (miss_cand[rd].valid && miss_cand[wr].valid && !miss_cand[wr].rmw &&
+          (miss_cand[rd].daddr.ba == miss_cand[wr].daddr.ba)) begin
+        if (write_miss_q) begin
+          act_yield[rd] = slot_q || (miss_cand[wr].prio >= miss_cand[rd].prio);
+        end else begin
+          act_yield[wr] = miss_cand[rd].prio >= miss_cand[wr].prio;
+        end
+      end
+    end
+
     for (int m = 0; m < NumMiss; m++) begin
       logic [BankW-1:0] bank;
+      logic [BankW-1:0] place;
       logic [RankW-1:0] rank;
       logic             favored;
+      logic             idle_dir;
+      logic             guarded;
       logic             common;
       bank = bank_index(miss_cand[m].daddr);
+      // Bank by the candidate's own group, which keeps the guard lookup narrow
+      place = BankW'((m % BuiltGroups) * BanksPerBg) + BankW'(miss_cand[m].daddr.ba);
       rank = miss_cand[m].daddr.rank;
       favored = miss_cand[m].prio != PrioNormal;
+      idle_dir = miss_rd[m] == write_miss_q;
+      guarded = miss_rd[m] ? guard_rd[miss_cand[m].prio][place] :
+                             guard_wr[miss_cand[m].prio][place];
       common = miss_cand[m].valid && !stop && !held[rank];
 
-      // No other ACT takes a tFAW slot ahead of an urgent read's ACT
-      act_ok[m] = common && ready_i.act[bank] && (!cand_i.urgent_act[rank] || favored);
+      // No other ACT takes a tFAW slot ahead of an urgent read's ACT. A miss
+      // of the direction not in use opens no row in a bank with queued urgent
+      // work unless it is of the urgent class itself.
+      act_ok[m] = common && ready_i.act[bank] && (!cand_i.urgent_act[rank] || favored) &&
+                  !(idle_dir && !miss_cand[m].prio[0] && cand_i.urgent_bank[place]) &&
+                  !act_yield[m];
 
-      // A row with a queued hit that can issue stays open, unless an urgent
-      // or aged miss needs the bank and none of those hits is aged.
       // The miss flag of a candidate can lag the ACT of the previous bundle
       // by a cycle. The open-row table is checked here as well so that a
       // short tRAS never lets that stale flag close the row it just opened.
       pre_ok[m] = common && ready_i.pre[bank] && !cas_banks[bank] &&
-                  rows_i.open[bank] && (rows_i.row[bank] != miss_cand[m].daddr.row) &&
-                  (!hit_dir[bank] ||
-                   (favored && !cand_i.hit_aged[bank]) ||
-                   (miss_cand[m].prio == PrioAgedUrgent));
+                  rows_i.open[bank] && (rows_i.row[bank] != miss_cand[m].daddr.row) && !guarded;
 
       miss_key[m] = {miss_cand[m].prio, miss_rd[m] ^ write_miss_q, miss_cand[m].age};
     end
@@ -1011,6 +1083,59 @@ module opd_scheduler
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       miss_cand[m].valid |-> ({miss_cand[m].daddr.rank, miss_cand[m].daddr.bg} ==
                               (RankW + BgW)'(m % BuiltGroups)));
+  end
+
+  // Row guard, stated by the mode rather than by the miss direction
+  for (genvar m = 0; m < NumMiss; m++) begin : g_miss_rules
+    logic      [BankW-1:0] a_bank;
+    logic                  a_own_mode;
+    logic                  a_cur_hit;
+    logic                  a_oth_hit;
+    opd_prio_e             a_cur_prio;
+    opd_prio_e             a_oth_prio;
+    opd_prio_e             a_prio;
+
+    assign a_bank     = bank_index(miss_cand[m].daddr);
+    assign a_own_mode = miss_rd[m] != write_miss_q;
+    assign a_cur_hit  = write_miss_q ? cand_i.hit_wr[a_bank] : cand_i.hit_rd[a_bank];
+    assign a_oth_hit  = write_miss_q ? cand_i.hit_rd[a_bank] : cand_i.hit_wr[a_bank];
+    assign a_cur_prio = write_miss_q ? cand_i.hit_wr_prio[a_bank] : cand_i.hit_rd_prio[a_bank];
+    assign a_oth_prio = write_miss_q ? cand_i.hit_rd_prio[a_bank] : cand_i.hit_wr_prio[a_bank];
+    assign a_prio     = miss_cand[m].prio;
+
+    a_pre_own_mode :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pre_ok[m] && a_own_mode |-> !(a_cur_hit && (a_cur_prio >= a_prio)) &&
+                                  !(a_oth_hit && (a_oth_prio > a_prio)));
+
+    a_pre_idle_mode :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pre_ok[m] && !a_own_mode |-> !a_cur_hit && !(a_oth_hit && (a_oth_prio >= a_prio)));
+
+    a_act_urgent_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_sel[m] && !a_own_mode && !a_prio[0] |-> !cand_i.urgent_bank[a_bank]);
+  end
+
+  // Read and write miss of one group in one bank
+  for (genvar g = 0; g < BuiltGroups; g++) begin : g_miss_pairs
+    logic a_pair;
+
+    assign a_pair = miss_cand[g].valid && miss_cand[BuiltGroups+g].valid &&
+                    !miss_cand[BuiltGroups+g].rmw &&
+                    (miss_cand[g].daddr.ba == miss_cand[BuiltGroups+g].daddr.ba);
+
+    a_slot_no_read_act :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q && a_pair |-> !act_sel[g]);
+
+    a_read_act_yields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_miss_q && a_pair && act_sel[g] |-> miss_cand[BuiltGroups+g].prio < miss_cand[g].prio);
+
+    a_write_act_yields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !write_miss_q && a_pair && act_sel[BuiltGroups+g]
+      |-> miss_cand[g].prio < miss_cand[BuiltGroups+g].prio);
   end
 `endif
 
