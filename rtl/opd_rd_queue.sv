@@ -582,11 +582,16 @@ module opd_rd_queue
   // ===========================================================================
 
   logic [Depth-1:0] elig_any;
+  logic [Depth-1:0] pend_live;
   logic [Depth-1:0] urgent_dram;
   logic [Depth-1:0] hit_dram;
   logic             ins_urgent;
 
+  // The read written in the previous cycle is counted while its CAM runs.
+  // Without it an urgent read would drop out of the level for that cycle,
+  // and write mode could come back for one bundle after its first pick.
   assign elig_any    = cas_elig | miss_elig | fwd_elig;
+  assign pend_live   = pend_vec & valid_q & ~picked_vec;
   assign urgent_dram = valid_q & ~fwd_q & urgent;
   assign hit_dram    = valid_q & ~fwd_q & hit_q;
   assign ins_urgent  = ins_valid_i && (ins_i.cls == ClsUrgent);
@@ -603,8 +608,8 @@ module opd_rd_queue
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
   always_comb begin
-    any_d  = ins_valid_i || (|elig_any);
-    prio_d = max_prio(elig_any, aged_q, urgent);
+    any_d  = ins_valid_i || (|elig_any) || (|pend_live);
+    prio_d = max_prio(elig_any | pend_live, aged_q, urgent);
     if (ins_urgent && (prio_d == PrioNormal)) begin
       prio_d = PrioUrgent;
     end
