@@ -605,9 +605,6 @@ module opd_rd_queue
   logic      [NumBanks-1:0] hit_two_d;
   logic      [NumBanks-1:0] hit_elig_d;
   opd_prio_e [NumBanks-1:0] hit_prio_d;
-  logic      [NumBanks-1:0] hit_aged;
-  logic      [NumBanks-1:0] hit_urgent;
-  logic      [NumBanks-1:0] hit_top;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
   always_comb begin
@@ -621,9 +618,6 @@ module opd_rd_queue
     urgent_act_d  = '0;
     urgent_rd_d   = '0;
     hit_elig_d    = '0;
-    hit_aged      = '0;
-    hit_urgent    = '0;
-    hit_top       = '0;
     bank_hits     = '{default: '0};
     for (int i = 0; i < Depth; i++) begin
       if (urgent_dram[i]) begin
@@ -641,14 +635,15 @@ module opd_rd_queue
       // Hits that can issue now guard their row against a PRE
       if (cas_elig[i]) begin
         hit_elig_d[bank_index(daddr_q[i])] = 1'b1;
-        hit_aged[bank_index(daddr_q[i])] |= aged_q[i];
-        hit_urgent[bank_index(daddr_q[i])] |= urgent[i];
-        hit_top[bank_index(daddr_q[i])] |= aged_q[i] && urgent[i];
       end
     end
+    // Eligible hits are row hits, so the row-hit masks of the banks select them
     for (int b = 0; b < NumBanks; b++) begin
+      logic [Depth-1:0] in_bank;
+      in_bank = bank_hits[b] & cas_elig;
       {hit_two_d[b], hit_one_d[b]} = any_and_two(RdqDepth'(bank_hits[b]));
-      hit_prio_d[b] = flag_prio(hit_aged[b], hit_urgent[b], hit_top[b]);
+      hit_prio_d[b] = flag_prio(|(in_bank & aged_q), |(in_bank & urgent),
+                                |(in_bank & aged_q & urgent));
     end
 
     if (ins_urgent) begin

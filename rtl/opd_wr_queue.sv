@@ -647,12 +647,6 @@ module opd_wr_queue
   logic      [NumBanks-1:0] hit_two_d;
   opd_prio_e [NumBanks-1:0] hit_wr_prio_d;
   opd_prio_e [NumBanks-1:0] hit_rmw_prio_d;
-  logic      [NumBanks-1:0] wr_aged;
-  logic      [NumBanks-1:0] wr_urgent;
-  logic      [NumBanks-1:0] wr_top;
-  logic      [NumBanks-1:0] rmw_aged;
-  logic      [NumBanks-1:0] rmw_urgent;
-  logic      [NumBanks-1:0] rmw_top;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
 
   assign wr_elig  = wr_cas_elig | (miss_elig & ~rmw_wait);
@@ -670,12 +664,6 @@ module opd_wr_queue
     urgent_rd_d   = '0;
     hit_wr_d      = '0;
     hit_rmw_d     = '0;
-    wr_aged       = '0;
-    wr_urgent     = '0;
-    wr_top        = '0;
-    rmw_aged      = '0;
-    rmw_urgent    = '0;
-    rmw_top       = '0;
     bank_hits     = '{default: '0};
     for (int j = 0; j < Depth; j++) begin
       // An urgent write chained behind an older write of its line does not
@@ -696,21 +684,23 @@ module opd_wr_queue
       // Hits that can issue now guard their row against a PRE
       if (wr_cas_elig[j]) begin
         hit_wr_d[bank_index(daddr_q[j])] = 1'b1;
-        wr_aged[bank_index(daddr_q[j])] |= aged_q[j];
-        wr_urgent[bank_index(daddr_q[j])] |= urgent[j];
-        wr_top[bank_index(daddr_q[j])] |= aged_q[j] && urgent[j];
       end
       if (rmw_cas_elig[j]) begin
         hit_rmw_d[bank_index(daddr_q[j])] = 1'b1;
-        rmw_aged[bank_index(daddr_q[j])] |= aged_q[j];
-        rmw_urgent[bank_index(daddr_q[j])] |= urgent[j];
-        rmw_top[bank_index(daddr_q[j])] |= aged_q[j] && urgent[j];
       end
     end
+    // Eligible hits are queued row hits, so the row-hit masks of the banks
+    // select them
     for (int b = 0; b < NumBanks; b++) begin
+      logic [Depth-1:0] wr_in;
+      logic [Depth-1:0] rmw_in;
+      wr_in  = bank_hits[b] & wr_cas_elig;
+      rmw_in = bank_hits[b] & rmw_cas_elig;
       {hit_two_d[b], hit_one_d[b]} = any_and_two(WrqDepth'(bank_hits[b]));
-      hit_wr_prio_d[b]  = flag_prio(wr_aged[b], wr_urgent[b], wr_top[b]);
-      hit_rmw_prio_d[b] = flag_prio(rmw_aged[b], rmw_urgent[b], rmw_top[b]);
+      hit_wr_prio_d[b] = flag_prio(|(wr_in & aged_q), |(wr_in & urgent),
+                                   |(wr_in & aged_q & urgent));
+      hit_rmw_prio_d[b] = flag_prio(|(rmw_in & aged_q), |(rmw_in & urgent),
+                                    |(rmw_in & aged_q & urgent));
     end
   end
 
