@@ -1109,11 +1109,11 @@ which check in every cycle that the one-hot fields name exactly the entry and
 bank of the encoded pick.
 
 The mode register is held in four copies. ``write_q`` serves the mode
-bookkeeping, and the CAS pick, the ACT and PRE picks (``hit_dir`` and the miss
-keys) and the queues (``write_mode``) each read a copy of their own. Each copy
+bookkeeping, and the CAS pick, the ACT and PRE picks (the row guards and the
+miss keys) and the queues (``write_mode``) each read a copy of their own. Each copy
 computes its next value from its own output, so synthesis cannot merge the
 copies, and an assertion checks that all four agree. The 64 miss keys of the
-write queue and the 32 bank selects of ``hit_dir`` are thereby kept off the
+write queue and the row guards of the 32 banks are thereby kept off the
 flop that leads the CAS pick.
 
 Each queue keeps its insertion order in ``opd_age_matrix``, as one register
@@ -1136,6 +1136,45 @@ the next counter values. A mode in which its own direction has issued no CAS
 for 64 cycles gives way to the other direction. The full entry and exit
 rules are given in section 6.1 of the Oropendola-DMC Interface
 Specification.
+
+Each queue reports, for every bank, whether it holds a hit that can issue its
+CAS and the highest class among those hits (``hit_rd_prio`` for the read
+queue and the RMW reads, ``hit_wr_prio`` for the writes). Both are
+registered. A hit takes one CAS slot, while a miss in its bank needs a PRE,
+an ACT and ``tRCD``, so an open row is kept for its hits. A miss of class c
+may close the row of its bank only while the bank holds no hit of the
+miss's own direction of class c or above, and no hit of the other direction
+that either belongs to the direction of the current mode or is of a class
+above c. A miss of the direction not in use therefore never closes a row
+that the mode can use, and a miss of the current mode waits for the hits
+of its own class in its direction, which go first, but not for those of a
+lower class. The scheduler forms the guards of every class and bank from
+the registered summaries and the mode copy ``write_miss_q``, and each miss
+candidate only indexes them by its class and by its bank within its own
+group.
+
+Rows are opened for work that the mode can use. A miss of the direction not
+in use opens no row in a bank that holds queued urgent work, unless it is of
+the urgent class itself, because the urgent work would close that row before
+its CAS. When the read and write miss candidates of one bank group name the
+same bank, the candidate of the direction not in use leaves the ACT to the
+other while the other's class is at least its own, and during a write slot
+the read candidate never opens that bank.
+
+A write slot is entered only when an aged write can go ahead in write mode:
+an aged write CAS candidate, or an aged write miss whose bank holds no read
+hit of a higher class. Such read hits issue in read mode without waiting, so
+they delay the slot by their own CAS only. Without the check a slot entered
+for a write whose row a read had just taken would pass without a write CAS,
+because the other writes are held while an urgent read is prepared. The
+readiness is registered, a cycle late, so that the mode decision, which
+feeds the CAS pick, gets no deeper.
+
+A read written into the read queue counts in ``rd_any`` and in the read
+level from its insertion cycle on, the cycle of its CAM included, unless it
+is picked in that cycle. An urgent read thus holds read mode from the next
+bundle without a one-cycle gap in which a write could be picked ahead of its
+RD.
 
 A queued urgent entry claims its bank, which keeps the normal CAS commands of
 that bank out of its way. An urgent write chained behind an older write

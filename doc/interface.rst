@@ -491,7 +491,8 @@ urgent, aged and aged urgent, and a write is aged once it passes
        ``SCHED.wr_hi_wm`` writes
      - Write mode, unless the last drain ended at ``SCHED.drain_max`` and no
        read CAS has issued since
-   * - An aged write has waited 64 cycles in read mode
+   * - An aged write has waited 64 cycles in read mode, and an aged write can
+       go ahead in write mode
      - Write slot (section 6.4)
    * - Read mode has issued no read CAS for 64 cycles
      - Write mode
@@ -809,8 +810,10 @@ urgent requests cannot cut short.
      - Rule while urgent requests are queued
    * - Aged write
      - Once a write is aged and 64 cycles have passed without write mode, the
-       controller enters write mode for a slot of at most 32 cycles, which
-       ends earlier after ``SCHED.drain_min`` write CAS or when no aged write
+       controller enters write mode for a slot of at most 32 cycles as soon
+       as an aged write can go ahead in write mode, which is when its row is
+       open or its bank holds no read hit of a higher class. The slot ends
+       earlier after ``SCHED.drain_min`` write CAS or when no aged write
        remains. Two write slots are at least 64 cycles apart
    * - ZQCS
      - A ZQCS that falls due is issued to its rank within ``tRFC + 64``
