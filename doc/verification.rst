@@ -56,7 +56,7 @@ The testbench is built from the parts listed below.
    * - ``tb_dfi_monitor``
      - module
      - DFI command decode, command log, data-bus occupancy, same bank group
-       CAS spacing
+       CAS spacing, row use and CAS gaps (section 1.4)
    * - ``tb_dfi_phy``
      - module
      - PHY and device model, described in the Models section
@@ -103,6 +103,36 @@ is read back after it is written.
 The test then writes ``CTRL.init_start`` and polls ``STATUS.init_done``
 every eight cycles. Every AXI ready must stay low until the last poll that
 still reads ``init_done`` low.
+
+1.4 Row use and CAS gaps
+------------------------
+
+The DFI monitor follows the open row of every bank and counts the two
+measures below from reset, or from the cycle in which a test clears them.
+Every test prints them on a ``RESULT`` line. ``urgent_mix``,
+``urgent_rob_hold``, the ``lend_*``, ``urgent_defer*`` and ``admit_*``
+tests and the tests that print their bound margins (``write_bound_urgent``,
+``read_bound_urgent``, ``scrub_rate_load`` and ``bound_mix_*``) also print
+them on ``MEASURE`` lines. They are not pass criteria, because the
+specification states no rule for either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Definition
+   * - Rows closed without a CAS
+     - Rows opened by an ACT and closed by a PRE or PREA with no RD, RDA, WR
+       or WRA to their bank in between, counted by the closing command
+   * - Longest stretch without a CAS
+     - The most consecutive cycles without a CAS in which at least one read
+       (AR to last R beat) or write (AW to B) is open on AXI, with the first
+       cycle of that stretch and the number of stretches of 32 cycles or
+       more. A stretch is left out when a REF, SRE, MRS or ZQ command, a
+       change of CKE or an update handshake came after the CAS before it
+
+A write that has its B response but still waits in the write queue does not
+count as open, because the monitor cannot see the queue.
 
 2. Bus models
 =============
@@ -346,7 +376,8 @@ completion of the previous read of its port and ID plus ``2n + B_R + B_N``
 cycles, and a write until the previous B of its port plus ``2n``. The
 stalls subtracted in this case are only those after that completion.
 
-In ``urgent_rob_hold`` the model also holds the older reads of the port and
+In ``urgent_rob_hold``, ``urgent_mix`` and the tests that share the load of
+``urgent_rob_hold`` the model also holds the older reads of the port and
 ID of each urgent one-line read to the bound of that urgent read, counted
 from its entry. A read is older when its AR came first and it was still
 outstanding at the entry. Cycles with RREADY low from the AR of the urgent
@@ -3569,6 +3600,29 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
        A, entered after A and had two lines left 14 cycles after that RD,
        with no other REF of rank 0 in the bound of A. Each round is printed
        on an ``INFO`` line
+   * - ``urgent_mix``
+     - Reset values (closed pages) with port 0 urgent, one rank, RREADY
+       high. Port 0 keeps four one-line reads open. Ports 2 and 3 keep eight
+       random bursts of up to four beats open over six IDs, 2% of them long
+       and 15% at AxQOS 15. Port 1 keeps 12 normal reads
+       open (``+LEND_OPEN``) over four IDs, of which one is replaced every
+       500 to 2,000 cycles. Its reads are 40% one line, 25% two lines and
+       35% 3 to 32 lines, half of the longer ones from byte 32 of a line.
+       A read of 16 lines or more is followed 20 to 100 cycles later by a
+       one-line AxQOS 15 read of its ID (``+URGENT_PCT``, 100%), and one
+       read in 50 is such a read of any ID with reads open. Port 1 holds one
+       urgent read at a time, and no new read takes its ID until it is done.
+       Ports 0 and 1 read eight pages (``+PAGES``) and ports 2 and 3 a
+       second row in the banks of each, so that no urgent or lent read of
+       ports 0 and 1 waits for a queued write of its line. 100,000 cycles
+       (``+CYCLES``)
+     - Every read and write within its bound of section 3.4, and every
+       older read of an urgent ID within the bound of the urgent read. No
+       read waits for the read limits. Per 3,000 cycles at least one urgent
+       read of port 1 behind older reads of its ID, per 10,000 cycles one
+       with ``B_old`` of 32 beats or more, and per 500 cycles one burst at
+       AxQOS 15. The worst urgent margin with its terms and the measures of
+       section 1.4 are printed
    * - ``lend_chain``
      - Port 2 reads a pool of two pages to keep read mode. Port 1 writes a
        partial line, port 0 then reads that line (ID 5, AxQOS 0), and 4 to

@@ -97,6 +97,11 @@ class tb_axi_master;
     return reads_open + writes_open;
   endfunction
 
+  // Reads from AR to the last R beat and writes from AW to B
+  function int accepted();
+    return read_queue.size() + write_queue.size();
+  endfunction
+
   function bit idle();
     return outstanding() == 0;
   endfunction

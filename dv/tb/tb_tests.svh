@@ -48,12 +48,22 @@ function automatic void finish_test();
         "RESULT queued writes in L_U: %0d over %0d urgent reads, at most %0d in one, %0d WR without a queued write",
         model.urgent_write_lines, model.urgent_write_reads, model.urgent_write_most,
         model.writes_unmatched);
+  $display("RESULT rows closed without a CAS %0d of %0d ACT, longest stretch without a CAS %0d cycles",
+           u_mon.rows_unused(), u_mon.rows_opened, u_mon.gap_longest);
   model.print_cover();
   u_phy.report();
 
   pass = (tb_log::errors == 0);
   $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
   $finish;
+endfunction
+
+// Row use and CAS gaps of the DFI since reset or the last clear_use
+function automatic void report_dfi_use(string name);
+  $display("MEASURE %s rows closed without a CAS: %0d of %0d ACT (%0d by PRE, %0d by PREA)", name,
+           u_mon.rows_unused(), u_mon.rows_opened, u_mon.rows_unused_pre, u_mon.rows_unused_prea);
+  $display("MEASURE %s longest stretch without a CAS while requests were open: %0d cycles from cycle %0d, %0d stretches of 32 cycles or more",
+           name, u_mon.gap_longest, u_mon.gap_longest_at, u_mon.gap_count_32);
 endfunction
 
 // =============================================================================
@@ -464,6 +474,7 @@ endtask
 `include "tb_tests_bound_mix.svh"
 `include "tb_tests_aged_grant.svh"
 `include "tb_tests_admit.svh"
+`include "tb_tests_urgent_mix.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -631,6 +642,7 @@ task automatic run_test(string name);
     "admit_at_limit":         test_admit_at_limit();
     "admit_lend_pairs":       test_admit_lend_pairs();
     "admit_rand":             test_admit_rand();
+    "urgent_mix":             test_urgent_mix();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

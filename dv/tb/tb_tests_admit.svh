@@ -41,6 +41,7 @@ task automatic admit_report(string name);
   $display("MEASURE %s AR refused beyond the read limits: %0d times, longest %0d cycles", name,
            count, longest);
   $display("MEASURE %s reads that waited for the read limits: %0d", name, waited);
+  report_dfi_use(name);
 endtask
 
 // =============================================================================

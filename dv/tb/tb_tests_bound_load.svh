@@ -108,6 +108,7 @@ task automatic report_bounds();
   if (model.urgent_checked)
     $display("MEASURE urgent reads: max %0d cycles, largest bound %0d, least margin %0d",
              model.max_urgent_latency, model.max_urgent_bound, model.min_urgent_margin);
+  report_dfi_use(test_name);
 endtask
 
 // =============================================================================

@@ -113,6 +113,7 @@ function automatic void lend_report(string name, tb_axi_txn urgent[$], int held,
       name, model.max_urgent_latency, model.urgent_reads, model.max_urgent_bound,
       model.min_urgent_margin);
   $display("MEASURE %s setup: %s in %0d of %0d rounds", name, setup, held, urgent.size());
+  report_dfi_use(name);
   if (held == 0)
     tb_log::error($sformatf("%s: the setup never held when the urgent read entered", name));
   if (!model.coverage.exists("older read held to the urgent bound"))

@@ -144,6 +144,7 @@ task automatic test_urgent_rob_hold();
   $display("MEASURE all urgent reads: max %0d cycles over %0d reads, largest bound %0d, least margin %0d",
            model.max_urgent_latency, model.urgent_reads, model.max_urgent_bound,
            model.min_urgent_margin);
+  report_dfi_use("urgent_rob_hold");
   if (!model.coverage.exists("older read held to the urgent bound"))
     tb_log::error("no older read of an urgent ID was checked");
 endtask

@@ -186,7 +186,9 @@ module tb_top;
       .dfi_cke         (dfi_cke),
       .dfi_wrdata_en   (dfi_wrdata_en),
       .dfi_rddata_en   (dfi_rddata_en),
-      .dfi_rddata_valid(dfi_rddata_valid)
+      .dfi_rddata_valid(dfi_rddata_valid),
+      .dfi_ctrlupd_req (dfi_ctrlupd_req),
+      .dfi_phyupd_ack  (dfi_phyupd_ack)
   );
 
   // ===========================================================================
@@ -248,6 +250,8 @@ module tb_top;
       #(Settle);
       foreach (master[p]) master[p].sample();
       apb.sample();
+      u_mon.work_open = 1'b0;
+      foreach (master[p]) if (master[p].accepted() != 0) u_mon.work_open = 1'b1;
       if (!busy()) tb_log::note_progress();
       if (!finished && tb_log::cycle - tb_log::progress > watchdog_limit) begin
         tb_log::error($sformatf("watchdog: no progress for %0d cycles", watchdog_limit));
