@@ -39,7 +39,9 @@ The items below are built and run in the top-level tests.
   bounded slots under a steady urgent stream. Urgent lines pass the normal
   lines of their port, take reserved reorder-buffer slots, lend their class
   to older reads of their ID and to the writes those reads wait for, and may
-  take R from a normal burst between two of its lines.
+  take R between two lines of a burst of another ID, normal or a younger
+  urgent one, which resumes afterwards. Rows are kept for the queued hits of
+  their class, and a write slot opens only when an aged write can go ahead.
 - Timing checker for every rank, bank-group and bank rule loaded from
   registers, proved never early with SymbiYosys at small timing values.
 - (72,64) SECDED Hsiao code with correction, SLVERR and RUSER poison on
@@ -112,45 +114,32 @@ they run and report without failing the suite.
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- `admit_rand` seed 8 fails the urgent read bound of the Interface
-  Specification, section 6.4, by 2 cycles (356 against 354). Port 1 keeps
-  up to 48 reads open, 40% of them urgent by AxQOS over eight shared IDs,
-  beside random traffic on the other ports. A trace shows the read waiting
-  for a lent 42-line burst of its own ID, which held 19 of its 20 buffer
-  lines filled while R waited about 190 cycles for one line. That line was
-  read from the DRAM only after 14 queued writes to the same line, in three
-  write drains with row changes between them. Section 6.4 counts no term
-  for the queued writes of its lines that an urgent or lent read waits
-  for, so the bound does not hold when such writes pile up on one line.
-  Neither the bound nor the design has been changed for this.
 - For some reads the testbench takes the entry into the port tables 13 to
   42 cycles after the cycle in which the RTL enters the burst, which makes
   the bound of those reads longer than the specification's.
-- An urgent burst does not take R from a younger urgent or lent burst that
-  has itself taken R from another burst, so an urgent read can wait for the
-  rest of one younger burst on R, which B_U does not count (Interface
-  Specification, section 6.4). Such a burst can be one that started short,
-  sending a line per read round trip, when it took R from a normal burst.
-  No test measures this wait.
-- `urgent_defer_ilo` seed 1 fails its own setup check: with the current
-  split order its directed schedule no longer leaves a holder off R with the
-  32-line read open at the urgent read in any of 16 rounds. No read of the
-  run exceeds its bound, and seeds 2 to 4 reach the setup and pass.
-- Younger urgent work of another port can delay an older urgent line. In a
-  trace of `urgent_rob_hold` seed 2 with a reorder-buffer reserve of 16
-  lines, the read queue picked about 25 row hits of lent reads of port 3
-  that entered 58 cycles after the urgent read, while an older lent line of
-  port 1 waited, and the run missed its bound by 5 cycles. L_U does not
-  count such younger lines. With the reserve of 12 the run passes. Whether
-  the pick prefers row hits to age inside the urgent class has not been
-  checked in the RTL.
-- The urgent preemption stays as built: a queued urgent read ends a write
-  drain from the next bundle. The narrower rule, in which writes go on
-  until the urgent read's first command, is not in this release.
-  `urgent_preempt_refresh` and both seeds of `urgent_preempt_load` check
-  that rule and fail, because writes picked after an urgent read's first
-  command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
-  too and passes on the current RTL.
+- `urgent_defer` seed 1 fails its own setup check: with the row guards of
+  the scheduler the holder burst starts on R before the urgent read enters,
+  so none of its 16 rounds leaves a holder off R with the 32-line read open
+  (4 of 16 on the RTL before the guards). No read of the run exceeds its
+  bound, and seed 2 reaches the setup and passes.
+- `bound_mix_writes` seed 5 fails its own load floor: it checks 1,163
+  writes, 21 of them long, against floors of 1,000 and 30 (1,259 and 31 on
+  the RTL before the row guards), because its paced traffic submits less
+  when its requests take longer. No request of the run exceeds its bound.
+  Seeds 1 to 3 pass with more long writes than before.
+- Inside one class, the hits of an open row go before a miss of the same
+  bank, because each takes one CAS slot (Microarchitecture, section 4.4).
+  Younger urgent or lent lines that hit the row can therefore delay an
+  older urgent miss of that bank by one CAS each, and L_U does not count
+  them. The rule was chosen over an age compare per bank, which would need
+  the age of the oldest hit of every bank in each queue. No run of the test
+  list misses its bound by it, and no test sets up such a stream.
+- A queued urgent read ends a write drain from the next bundle. The
+  narrower rule, in which writes go on until the urgent read's first
+  command, is not in this release. `urgent_preempt_refresh`,
+  `urgent_preempt_load` and `urgent_preempt_aged` check that no write picked
+  after the urgent read's first pick delays its RD, and pass now that a new
+  read counts in the read level in the cycle of its CAM as well.
 - Release 1.0 is not declared. The layouts of the six units run on
   a6a1582 and df2920c ran beside top-level testbench builds and runs, not
   alone on the machine; the other eleven ran alone on 1550bb2. The urgent read
