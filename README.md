@@ -93,14 +93,14 @@ known issues).
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them, and again in the CI run below: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The four unit benches passed their 12, 16, 34 and 32 runs on the current RTL | `make test`, `make unit` |
-| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea (the current RTL) | `make ci` (coverage build of the test list) |
+| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +310.7 ps, 0 failing endpoints, 1,199,950 cells, 152,690 um2, on commit 1550bb2 (the current RTL), 41.6 minutes with six threads, peak 5.0 GB, beside the CI run, the netlist checks and the unit benches | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +370.9 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +310.7 ps, in `opd_cmd_queue`, on commit 1550bb2 (the current RTL) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea (the current RTL), 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived | `make ci` (mutant step) |
-| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea (the current RTL) | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea (the current RTL and testbench), exit 0: lint, elab, formal and the four unit benches pass, the test list gives 270 passes and the 5 known failures. `make synth`, the unit benches and `make netlist` ran beside it on the other cores. Later commits change documents and the netlist scripts, which CI does not run | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out on RTL that is unchanged on the current commit, all pass with zero unrouted nets and zero router violations (`syn/check_pnr.py` over the one build folder: pass). On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps), `opd_scheduler` (+33.5 ps, hold +12.8 ps at BC, 12.6 GB), `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea (the current RTL) all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler` and `opd_wr_queue` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
+| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run on the current RTL and testbench | `make ci` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passed with zero unrouted nets and zero router violations (`syn/check_pnr.py` over the one build folder: pass). The RTL of `opd_rob`, `opd_scheduler`, `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue` has changed since (row guards and park stack), so their five figures below are of the earlier RTL and their layouts have not yet been run on the current RTL. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps), `opd_scheduler` (+33.5 ps, hold +12.8 ps at BC, 12.6 GB), `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea, before the row guards and the park stack (not run on the current RTL), all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
 
