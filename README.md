@@ -127,6 +127,14 @@ they run and report without failing the suite.
   the RTL before the row guards), because its paced traffic submits less
   when its requests take longer. No request of the run exceeds its bound.
   Seeds 1 to 3 pass with more long writes than before.
+- `urgent_mix` seed 11 fails: an older read of an urgent read's ID (31
+  lines) ends 326 cycles after the urgent read's entry and the urgent read
+  itself 328, against its bound of 308 (B_old 96, L_U 24). The seed passed
+  on the RTL before the row guards and the park stack, and the miss has not
+  been traced. Seeds 7, 10, 12, 13, 16 and 17, which missed the bound by 2
+  to 98 cycles on that RTL, pass. Across the mix 10% to 12% of the rows
+  opened are closed again without a CAS (14% to 16% on the earlier RTL),
+  which the test reports and does not check.
 - Inside one class, the hits of an open row go before a miss of the same
   bank, because each takes one CAS slot (Microarchitecture, section 4.4).
   Younger urgent or lent lines that hit the row can therefore delay an
