@@ -1200,7 +1200,7 @@ in write mode until eight of them had issued.
 
 A queued urgent read raises the read level, so a write drain stops while
 that read still waits for its PRE, ACT and tRCD. Under the ``urgent_bound``
-load the data bus is then 19.0% to 19.8% busy, against 42.4% to 43.9% with
+load the data bus is then 17.4% to 19.1% busy, against 42.6% to 43.8% with
 the writes alone. Two forms of a just-in-time preemption were built, in which
 the drain goes on in other banks until one more write would delay the urgent
 read's first RD. The first kept an urgent read out of the mode decision until

@@ -86,13 +86,13 @@ known issues).
 | Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
-| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 75 cycles (6 seeds, at most 68, 74, 75, 70, 73 and 68; data bus 19.1% to 19.8% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
-| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 113 and 133 cycles on seeds 1 and 2, least margin 110 and 90 cycles against each read's bound | `make test` (`alert_urgent`) |
+| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 87 cycles (6 seeds, at most 70, 70, 74, 87, 73 and 78; data bus 17.4% to 19.1% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 117 and 152 cycles on seeds 1 and 2, least margin 106 and 71 cycles against each read's bound | `make test` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 92.2% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.6% and 88.3% (2 seeds) | `make test` (`rand_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.7% and 90.8% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them, and again in the CI run below: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The four unit benches passed their 12, 16, 34 and 32 runs on the current RTL | `make test`, `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 287 runs), assertions on | every run passes but the known issues below | On the current RTL and testbench at `-O2`, six runs at a time beside `make synth`: 284 passed and the 3 known failures failed (`urgent_defer` seed 1, `bound_mix_writes` seed 5, `urgent_mix` seed 11). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches of the changed units passed on the current RTL (`cmd_queue` 35 runs, `axi_port` 12); `bank_timing` and `maint` passed 16 and 32 runs on the RTL of the row guards before the park stack was merged | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +310.7 ps, 0 failing endpoints, 1,199,950 cells, 152,690 um2, on commit 1550bb2 (the current RTL), 41.6 minutes with six threads, peak 5.0 GB, beside the CI run, the netlist checks and the unit benches | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +370.9 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +310.7 ps, in `opd_cmd_queue`, on commit 1550bb2 (the current RTL) | `make synth` |
@@ -108,7 +108,7 @@ Each line below is a failing test, a missed target or a weakness, with its
 reason. Failing tests are listed in `dv/tests/cases/known_issues.list`, so
 they run and report without failing the suite.
 
-- Under the `urgent_bound` load the data bus is 19.1% to 19.8% busy against
+- Under the `urgent_bound` load the data bus is 17.4% to 19.1% busy against
   42.6% to 43.8% for the writes alone, because a queued urgent read stops a
   write drain while it waits for its row. Two forms of a just-in-time
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
