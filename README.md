@@ -148,10 +148,13 @@ they run and report without failing the suite.
   `urgent_preempt_load` and `urgent_preempt_aged` check that no write picked
   after the urgent read's first pick delays its RD, and pass now that a new
   read counts in the read level in the cycle of its CAM as well.
-- Release 1.0 is not declared. The layouts of the six units run on
-  a6a1582 and df2920c ran beside top-level testbench builds and runs, not
-  alone on the machine; the other eleven ran alone on 1550bb2. The urgent read
-  bound misses of the known issues above are missed targets.
+- Release 1.0 is not declared. `opd_rob`, `opd_scheduler`, `opd_rd_queue`,
+  `opd_wr_queue` and `opd_cmd_queue` have not been laid out on the current
+  RTL, `make synth` and `make netlist` have not finished on it, and the
+  urgent read bound miss of `urgent_mix` seed 11 is a missed target. Of the
+  other units, `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were
+  laid out beside top-level testbench builds and runs, not alone on the
+  machine, and the rest alone on 1550bb2.
   `opd_rd_path` routes only with more memory than the machine has: its
   detailed router peaked at 23.7 GB by its own count (23.2 GB resident), and
   the run that passed had a 24 GB swap file added to the machine, of which
