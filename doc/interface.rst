@@ -102,11 +102,13 @@ master's view, and the exclusive write is performed.
 Reads of one port with the same ID return in AR order. Reads with different
 IDs complete independently, so a burst can return before an older burst of
 another ID on its port. The beats of one burst are in order on R, and beats of
-two normal bursts never interleave. An urgent burst can take R from a normal
-burst of another ID between two of its lines (two beats of 32 bytes), and the
-normal burst resumes after the last beat of the urgent burst. The beats of an
-urgent burst are contiguous. This interleave is disabled per port by
-``QOS.interleave_off``. B responses of one port return in AW
+two normal bursts never interleave. An urgent burst can take R from a burst
+of another ID between two of its lines (two beats of 32 bytes): from a normal
+burst, and from an urgent or lent burst as section 6.4 gives. The burst so
+passed resumes after the last beat of the burst that passed it, and a burst
+that has taken R in this way can be passed in turn, so an urgent burst is
+contiguous only where no such pass falls inside it. This interleave is
+disabled per port by ``QOS.interleave_off``. B responses of one port return in AW
 order, which keeps the per-ID order. Read data of a narrow beat is returned as
 the aligned 32-byte half of the line that holds the beat address.
 
@@ -489,7 +491,8 @@ urgent, aged and aged urgent, and a write is aged once it passes
        ``SCHED.wr_hi_wm`` writes
      - Write mode, unless the last drain ended at ``SCHED.drain_max`` and no
        read CAS has issued since
-   * - An aged write has waited 64 cycles in read mode
+   * - An aged write has waited 64 cycles in read mode, and an aged write can
+       go ahead in write mode
      - Write slot (section 6.4)
    * - Read mode has issued no read CAS for 64 cycles
      - Write mode
@@ -620,10 +623,9 @@ burst behind the last urgent burst of its ID is split in the normal class.
 An urgent burst that can start in full takes R, at the end of a line, from
 an urgent or lent burst of another ID that entered the port tables after it
 or that cannot send in full (it started short and still has lines to split
-without a buffer line for them), unless that burst has itself taken R from
-another burst. An urgent read can
-therefore wait for the rest of one younger burst on R, which B_U does not
-count. An urgent read lends its class to
+without a buffer line for them), also when that burst has itself taken R
+from another burst. Passed bursts resume in the reverse order of their
+passes. An urgent read lends its class to
 the older reads of its port and ID, wherever they are. While
 ``QOS.interleave_off`` is set, it also lends its class to a burst of another
 ID that holds R while the urgent read waits for R. A read that has been lent
@@ -704,7 +706,8 @@ except for L_U and L_N, which count lines.
        counted in B_old instead. A read counts as lent by its line from the
        first cycle in which it is outstanding and a read of one of its lines
        that entered its port tables in the same cycle or later is urgent or
-       lent
+       lent. The queued writes that these reads and those of B_old wait for
+       are added as given below the bound table
 
 The bound of each class is given in the table below.
 
@@ -755,8 +758,19 @@ line only while more than eight entries are free, so eight entries are kept
 for urgent lines. A normal line that is lent the class after it entered the
 queue still occupies a normal entry, so all 64 entries can hold urgent lines.
 An urgent line that then finds no free entry waits in its port until one
-frees, and the lines ahead of it are counted in L_U. Urgent writes, and the
-writes that a lent read lends its class to, are not counted in L_U.
+frees, and the lines ahead of it are counted in L_U.
+
+A read counted in B_old or L_U can wait for the queued writes to its lines
+that are older than the read in the order of section 6.2, because it must
+return their data, and it lends its class to them. These writes are older
+work of the urgent class. L_U therefore also counts one line for every such
+write that is issued to the DRAM (WR or WRA) after the urgent read entered
+its port tables and before its last R beat, which includes a write that
+entered the write queue later but still ahead of the read. A write that is
+not issued in that interval was answered from the write queue and is not
+counted, and a write that several of these reads wait for is counted once. Each adds 4 cycles like a read line, with
+the same assumption that the lines spread over the banks of a rank. Other
+writes, urgent writes among them, are not counted in L_U.
 
 A waiting scrub read or scrub writeback enters its queue in the first cycle
 in which the queue can take it. Between the port lines of the two classes
@@ -796,8 +810,10 @@ urgent requests cannot cut short.
      - Rule while urgent requests are queued
    * - Aged write
      - Once a write is aged and 64 cycles have passed without write mode, the
-       controller enters write mode for a slot of at most 32 cycles, which
-       ends earlier after ``SCHED.drain_min`` write CAS or when no aged write
+       controller enters write mode for a slot of at most 32 cycles as soon
+       as an aged write can go ahead in write mode, which is when its row is
+       open or its bank holds no read hit of a higher class. The slot ends
+       earlier after ``SCHED.drain_min`` write CAS or when no aged write
        remains. Two write slots are at least 64 cycles apart
    * - ZQCS
      - A ZQCS that falls due is issued to its rank within ``tRFC + 64``

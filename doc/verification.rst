@@ -56,7 +56,7 @@ The testbench is built from the parts listed below.
    * - ``tb_dfi_monitor``
      - module
      - DFI command decode, command log, data-bus occupancy, same bank group
-       CAS spacing
+       CAS spacing, row use and CAS gaps (section 1.4)
    * - ``tb_dfi_phy``
      - module
      - PHY and device model, described in the Models section
@@ -104,6 +104,36 @@ The test then writes ``CTRL.init_start`` and polls ``STATUS.init_done``
 every eight cycles. Every AXI ready must stay low until the last poll that
 still reads ``init_done`` low.
 
+1.4 Row use and CAS gaps
+------------------------
+
+The DFI monitor follows the open row of every bank and counts the two
+measures below from reset, or from the cycle in which a test clears them.
+Every test prints them on a ``RESULT`` line. ``urgent_mix``,
+``urgent_rob_hold``, the ``lend_*``, ``urgent_defer*`` and ``admit_*``
+tests and the tests that print their bound margins (``write_bound_urgent``,
+``read_bound_urgent``, ``scrub_rate_load`` and ``bound_mix_*``) also print
+them on ``MEASURE`` lines. They are not pass criteria, because the
+specification states no rule for either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Definition
+   * - Rows closed without a CAS
+     - Rows opened by an ACT and closed by a PRE or PREA with no RD, RDA, WR
+       or WRA to their bank in between, counted by the closing command
+   * - Longest stretch without a CAS
+     - The most consecutive cycles without a CAS in which at least one read
+       (AR to last R beat) or write (AW to B) is open on AXI, with the first
+       cycle of that stretch and the number of stretches of 32 cycles or
+       more. A stretch is left out when a REF, SRE, MRS or ZQ command, a
+       change of CKE or an update handshake came after the CAS before it
+
+A write that has its B response but still waits in the write queue does not
+count as open, because the monitor cannot see the queue.
+
 2. Bus models
 =============
 
@@ -146,8 +176,10 @@ The master checks the slave side of the protocol as follows:
 * The beats of a burst are contiguous on R, with one exception. A burst
   whose ID has an outstanding urgent read may start at a line boundary of a
   burst of another ID that holds R, unless ``QOS.interleave_off`` is set for
-  the port. The interrupted burst must take R again when that burst ends or
-  when a further such burst ends at the same boundary.
+  the port. A burst that started this way can be interrupted in the same
+  way. The interrupted burst must take R again when that burst ends or
+  when a further such burst ends at the same boundary, and interrupted
+  bursts take R again in the reverse order of their interruption.
 * B responses arrive in AW order with the ID of the burst, never before the
   last W beat.
 * ARREADY is high in every cycle in which AR is valid, from the first cycle
@@ -321,12 +353,31 @@ its port and ID are both outstanding. The lend to a burst that holds R while
 ``QOS.interleave_off`` is set is not tracked, so such a burst is not
 counted. The count is printed on the error line of a read over its bound.
 
+``L_U`` also holds the queued writes that the counted reads and the reads of
+``B_old`` wait for. The model keeps the writes of each line in the order of
+their AW handshakes, which is their queue order while the outstanding writes
+of a line share a port and ID, as the random traffic keeps them. It takes
+every WR or WRA on the DFI, decoded with the address map and the row of the
+last ACT to its bank, as the issue of the oldest write of its line not yet
+issued, and passes over one that finds no such write. For each line of those
+reads it counts back from the newest write that the read may have waited for
+to the first write issued before the urgent read entered, and of those it
+counts the writes issued by the last beat of the urgent read. A read with
+checked data names that write as the newest version its beats match, and
+for any other read every write up to its completion, or up to that of the
+urgent read, is taken. The writes are printed beside ``L_U`` on the error
+line, and each test that counted any prints their total, the urgent reads
+concerned and the largest count on a ``RESULT`` line. A WR replayed after
+an alert is taken for the next write of its line, so a count can then be
+one short for each replay.
+
 A read that is not an urgent one-line read may also take until the
 completion of the previous read of its port and ID plus ``2n + B_R + B_N``
 cycles, and a write until the previous B of its port plus ``2n``. The
 stalls subtracted in this case are only those after that completion.
 
-In ``urgent_rob_hold`` the model also holds the older reads of the port and
+In ``urgent_rob_hold``, ``urgent_mix`` and the tests that share the load of
+``urgent_rob_hold`` the model also holds the older reads of the port and
 ID of each urgent one-line read to the bound of that urgent read, counted
 from its entry. A read is older when its AR came first and it was still
 outstanding at the entry. Cycles with RREADY low from the AR of the urgent
@@ -3538,6 +3589,40 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
      - As ``urgent_defer`` with a holder of 228 beats of 8 bytes (29 lines),
        so that it holds R for 228 cycles while B_R allows 8 beats
      - As ``urgent_defer``
+   * - ``urgent_pass_parked``
+     - Two ranks, RREADY high. In each of 4 rounds on port 1, a REF to
+       rank 0 starts a normal read N of 64 lines in rank 1 (ID 5). Once N
+       is on R, a one-line urgent read A of rank 0 (ID 1) takes its AR, and
+       a few cycles later an urgent read B of 256 beats of 16 bytes over
+       one page of rank 1 (ID 2)
+     - Read A within its bound, in which neither ``B_U`` nor ``B_R`` holds
+       beats of B. In at least one round B took R from N before the RD of
+       A, entered after A and had two lines left 14 cycles after that RD,
+       with no other REF of rank 0 in the bound of A. Each round is printed
+       on an ``INFO`` line
+   * - ``urgent_mix``
+     - Reset values (closed pages) with port 0 urgent, one rank, RREADY
+       high. Port 0 keeps four one-line reads open. Ports 2 and 3 keep eight
+       random bursts of up to four beats open over six IDs, 2% of them long
+       and 15% at AxQOS 15. Port 1 keeps 12 normal reads
+       open (``+LEND_OPEN``) over four IDs, of which one is replaced every
+       500 to 2,000 cycles. Its reads are 40% one line, 25% two lines and
+       35% 3 to 32 lines, half of the longer ones from byte 32 of a line.
+       A read of 16 lines or more is followed 20 to 100 cycles later by a
+       one-line AxQOS 15 read of its ID (``+URGENT_PCT``, 100%), and one
+       read in 50 is such a read of any ID with reads open. Port 1 holds one
+       urgent read at a time, and no new read takes its ID until it is done.
+       Ports 0 and 1 read eight pages (``+PAGES``) and ports 2 and 3 a
+       second row in the banks of each, so that no urgent or lent read of
+       ports 0 and 1 waits for a queued write of its line. 100,000 cycles
+       (``+CYCLES``)
+     - Every read and write within its bound of section 3.4, and every
+       older read of an urgent ID within the bound of the urgent read. No
+       read waits for the read limits. Per 3,000 cycles at least one urgent
+       read of port 1 behind older reads of its ID, per 10,000 cycles one
+       with ``B_old`` of 32 beats or more, and per 500 cycles one burst at
+       AxQOS 15. The worst urgent margin with its terms and the measures of
+       section 1.4 are printed
    * - ``lend_chain``
      - Port 2 reads a pool of two pages to keep read mode. Port 1 writes a
        partial line, port 0 then reads that line (ID 5, AxQOS 0), and 4 to
@@ -3603,6 +3688,8 @@ is zero.
      - ``s6_same_id``, ``urgent_bound_qos``
    * - Urgent bound extended by the urgent load (``L_U`` above 3)
      - ``rand_ids``, ``irq_counters``
+   * - Urgent bound counted queued writes of a waited line
+     - ``admit_rand``, ``lend_rob_long``, ``urgent_rob_hold``
 
 15.3 Results
 ------------
@@ -3689,8 +3776,11 @@ the table below.
        cannot send in full, three urgent reads took 965 to 971 cycles
        against bounds of 502 to 554
    * - ``admit_rand`` seed 8
-     - Fail
-     - One urgent read over its bound, 356 cycles against 354 (known issue)
+     - Pass
+     - No read over its bound. 30,655 queued writes counted in ``L_U`` over
+       1,703 urgent reads, at most 66 in one. The urgent read that waited for
+       the writes of a line of an older burst of its ID took 356 cycles
+       against a bound of 442, with 22 writes counted
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In
@@ -3714,6 +3804,10 @@ that subtracts it instead of adding it. ``rand_ids`` seed 1 then reported
 33 urgent reads over their bound instead of 2. ``urgent_bound`` keeps its
 own check of the 128-cycle figure outside a refresh, and none of its reads
 has more than three lines in ``L_U``.
+
+The count of queued writes in ``L_U`` was shown to matter in a copy of the
+testbench that leaves it out of the bound. ``admit_rand`` seed 8 then failed
+one urgent read, 356 cycles against 354, as it did before the count.
 
 16. Coverage
 ============

@@ -43,12 +43,27 @@ function automatic void finish_test();
         model.max_urgent_latency,
         model.urgent_reads
     );
+  if (model.urgent_write_reads != 0)
+    $display(
+        "RESULT queued writes in L_U: %0d over %0d urgent reads, at most %0d in one, %0d WR without a queued write",
+        model.urgent_write_lines, model.urgent_write_reads, model.urgent_write_most,
+        model.writes_unmatched);
+  $display("RESULT rows closed without a CAS %0d of %0d ACT, longest stretch without a CAS %0d cycles",
+           u_mon.rows_unused(), u_mon.rows_opened, u_mon.gap_longest);
   model.print_cover();
   u_phy.report();
 
   pass = (tb_log::errors == 0);
   $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
   $finish;
+endfunction
+
+// Row use and CAS gaps of the DFI since reset or the last clear_use
+function automatic void report_dfi_use(string name);
+  $display("MEASURE %s rows closed without a CAS: %0d of %0d ACT (%0d by PRE, %0d by PREA)", name,
+           u_mon.rows_unused(), u_mon.rows_opened, u_mon.rows_unused_pre, u_mon.rows_unused_prea);
+  $display("MEASURE %s longest stretch without a CAS while requests were open: %0d cycles from cycle %0d, %0d stretches of 32 cycles or more",
+           name, u_mon.gap_longest, u_mon.gap_longest_at, u_mon.gap_count_32);
 endfunction
 
 // =============================================================================
@@ -453,11 +468,13 @@ endtask
 `include "tb_tests_urgent_rob_hold.svh"
 `include "tb_tests_lend_hold.svh"
 `include "tb_tests_urgent_defer.svh"
+`include "tb_tests_urgent_pass.svh"
 `include "tb_tests_scrub_ce_once.svh"
 `include "tb_tests_update.svh"
 `include "tb_tests_bound_mix.svh"
 `include "tb_tests_aged_grant.svh"
 `include "tb_tests_admit.svh"
+`include "tb_tests_urgent_mix.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -610,6 +627,7 @@ task automatic run_test(string name);
     "urgent_defer_ilo":       test_urgent_defer("urgent_defer_ilo", 1'b1, 1);
     "urgent_defer_two":       test_urgent_defer("urgent_defer_two", 1'b0, 2);
     "urgent_defer_narrow":    test_urgent_defer("urgent_defer_narrow", 1'b0, 1, 1'b1);
+    "urgent_pass_parked":     test_urgent_pass_parked();
     "scrub_ce_once":          test_scrub_ce_once(1'b1);
     "scrub_ce_once_close":    test_scrub_ce_once(1'b0);
     "upd_phy_hold":           test_upd_phy_hold();
@@ -624,6 +642,7 @@ task automatic run_test(string name);
     "admit_at_limit":         test_admit_at_limit();
     "admit_lend_pairs":       test_admit_lend_pairs();
     "admit_rand":             test_admit_rand();
+    "urgent_mix":             test_urgent_mix();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -39,7 +39,9 @@ The items below are built and run in the top-level tests.
   bounded slots under a steady urgent stream. Urgent lines pass the normal
   lines of their port, take reserved reorder-buffer slots, lend their class
   to older reads of their ID and to the writes those reads wait for, and may
-  take R from a normal burst between two of its lines.
+  take R between two lines of a burst of another ID, normal or a younger
+  urgent one, which resumes afterwards. Rows are kept for the queued hits of
+  their class, and a write slot opens only when an aged write can go ahead.
 - Timing checker for every rank, bank-group and bank rule loaded from
   registers, proved never early with SymbiYosys at small timing values.
 - (72,64) SECDED Hsiao code with correction, SLVERR and RUSER poison on
@@ -84,21 +86,21 @@ known issues).
 | Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
-| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 75 cycles (6 seeds, at most 68, 74, 75, 70, 73 and 68; data bus 19.1% to 19.8% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
-| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 113 and 133 cycles on seeds 1 and 2, least margin 110 and 90 cycles against each read's bound | `make test` (`alert_urgent`) |
+| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 87 cycles (6 seeds, at most 70, 70, 74, 87, 73 and 78; data bus 17.4% to 19.1% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
+| Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 117 and 152 cycles on seeds 1 and 2, least margin 106 and 71 cycles against each read's bound | `make test` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 92.2% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.6% and 88.3% (2 seeds) | `make test` (`rand_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.7% and 90.8% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 275 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, eight runs at a time with nothing beside them, and again in the CI run below: 270 passed and the 5 known failures failed (`urgent_preempt_*`, `admit_rand` seed 8, `urgent_defer_ilo` seed 1). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The four unit benches passed their 12, 16, 34 and 32 runs on the current RTL | `make test`, `make unit` |
-| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea (the current RTL) | `make ci` (coverage build of the test list) |
+| Top-level test list (`dv/tests/cases/top.list`, 287 runs), assertions on | every run passes but the known issues below | On the current RTL and testbench at `-O2`, six runs at a time beside `make synth`: 284 passed and the 3 known failures failed (`urgent_defer` seed 1, `bound_mix_writes` seed 5, `urgent_mix` seed 11). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches of the changed units passed on the current RTL (`cmd_queue` 35 runs, `axi_port` 12); `bank_timing` and `maint` passed 16 and 32 runs on the RTL of the row guards before the park stack was merged | `make test`, `make unit` |
+| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +310.7 ps, 0 failing endpoints, 1,199,950 cells, 152,690 um2, on commit 1550bb2 (the current RTL), 41.6 minutes with six threads, peak 5.0 GB, beside the CI run, the netlist checks and the unit benches | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +370.9 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +310.7 ps, in `opd_cmd_queue`, on commit 1550bb2 (the current RTL) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea (the current RTL), 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived | `make ci` (mutant step) |
-| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea (the current RTL) | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea (the current RTL and testbench), exit 0: lint, elab, formal and the four unit benches pass, the test list gives 270 passes and the 5 known failures. `make synth`, the unit benches and `make netlist` ran beside it on the other cores. Later commits change documents and the netlist scripts, which CI does not run | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out on RTL that is unchanged on the current commit, all pass with zero unrouted nets and zero router violations (`syn/check_pnr.py` over the one build folder: pass). On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps), `opd_scheduler` (+33.5 ps, hold +12.8 ps at BC, 12.6 GB), `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
-| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea (the current RTL) all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler` and `opd_wr_queue` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
+| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run on the current RTL and testbench | `make ci` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passed with zero unrouted nets and zero router violations (`syn/check_pnr.py` over the one build folder: pass). The RTL of `opd_rob`, `opd_scheduler`, `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue` has changed since (row guards and park stack), so their five figures below are of the earlier RTL and their layouts have not yet been run on the current RTL. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps), `opd_scheduler` (+33.5 ps, hold +12.8 ps at BC, 12.6 GB), `opd_rob` (+116.2 ps, hold +46.0 and +12.8 ps, 12.4 GB) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB), `opd_rd_queue` (+118.8 ps, hold +45.4 and +13.2 ps, 12.2 GB), `opd_wr_queue` (+193.0 ps, hold +38.8 and +8.8 ps, 15.4 GB), `opd_cmd_queue` (+162.0 ps, hold +35.3 and +8.5 ps, 15.6 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
+| Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea, before the row guards and the park stack (not run on the current RTL), all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
 
@@ -106,55 +108,53 @@ Each line below is a failing test, a missed target or a weakness, with its
 reason. Failing tests are listed in `dv/tests/cases/known_issues.list`, so
 they run and report without failing the suite.
 
-- Under the `urgent_bound` load the data bus is 19.1% to 19.8% busy against
+- Under the `urgent_bound` load the data bus is 17.4% to 19.1% busy against
   42.6% to 43.8% for the writes alone, because a queued urgent read stops a
   write drain while it waits for its row. Two forms of a just-in-time
   preemption reached at best 23.0% to 23.5%, below the 30% aim, and each
   lengthened the scheduler's pick, so neither is in the design
   (Microarchitecture, section 4.4).
-- `admit_rand` seed 8 fails the urgent read bound of the Interface
-  Specification, section 6.4, by 2 cycles (356 against 354). Port 1 keeps
-  up to 48 reads open, 40% of them urgent by AxQOS over eight shared IDs,
-  beside random traffic on the other ports. A trace shows the read waiting
-  for a lent 42-line burst of its own ID, which held 19 of its 20 buffer
-  lines filled while R waited about 190 cycles for one line. That line was
-  read from the DRAM only after 14 queued writes to the same line, in three
-  write drains with row changes between them. Section 6.4 counts no term
-  for the queued writes of its lines that an urgent or lent read waits
-  for, so the bound does not hold when such writes pile up on one line.
-  Neither the bound nor the design has been changed for this.
 - For some reads the testbench takes the entry into the port tables 13 to
   42 cycles after the cycle in which the RTL enters the burst, which makes
   the bound of those reads longer than the specification's.
-- An urgent burst does not take R from a younger urgent or lent burst that
-  has itself taken R from another burst, so an urgent read can wait for the
-  rest of one younger burst on R, which B_U does not count (Interface
-  Specification, section 6.4). Such a burst can be one that started short,
-  sending a line per read round trip, when it took R from a normal burst.
-  No test measures this wait.
-- `urgent_defer_ilo` seed 1 fails its own setup check: with the current
-  split order its directed schedule no longer leaves a holder off R with the
-  32-line read open at the urgent read in any of 16 rounds. No read of the
-  run exceeds its bound, and seeds 2 to 4 reach the setup and pass.
-- Younger urgent work of another port can delay an older urgent line. In a
-  trace of `urgent_rob_hold` seed 2 with a reorder-buffer reserve of 16
-  lines, the read queue picked about 25 row hits of lent reads of port 3
-  that entered 58 cycles after the urgent read, while an older lent line of
-  port 1 waited, and the run missed its bound by 5 cycles. L_U does not
-  count such younger lines. With the reserve of 12 the run passes. Whether
-  the pick prefers row hits to age inside the urgent class has not been
-  checked in the RTL.
-- The urgent preemption stays as built: a queued urgent read ends a write
-  drain from the next bundle. The narrower rule, in which writes go on
-  until the urgent read's first command, is not in this release.
-  `urgent_preempt_refresh` and both seeds of `urgent_preempt_load` check
-  that rule and fail, because writes picked after an urgent read's first
-  command delay its RD by 2 to 4 cycles. `urgent_preempt_aged` checks it
-  too and passes on the current RTL.
-- Release 1.0 is not declared. The layouts of the six units run on
-  a6a1582 and df2920c ran beside top-level testbench builds and runs, not
-  alone on the machine; the other eleven ran alone on 1550bb2. The urgent read
-  bound misses of the known issues above are missed targets.
+- `urgent_defer` seed 1 fails its own setup check: with the row guards of
+  the scheduler the holder burst starts on R before the urgent read enters,
+  so none of its 16 rounds leaves a holder off R with the 32-line read open
+  (4 of 16 on the RTL before the guards). No read of the run exceeds its
+  bound, and seed 2 reaches the setup and passes.
+- `bound_mix_writes` seed 5 fails its own load floor: it checks 1,163
+  writes, 21 of them long, against floors of 1,000 and 30 (1,259 and 31 on
+  the RTL before the row guards), because its paced traffic submits less
+  when its requests take longer. No request of the run exceeds its bound.
+  Seeds 1 to 3 pass with more long writes than before.
+- `urgent_mix` seed 11 fails: an older read of an urgent read's ID (31
+  lines) ends 326 cycles after the urgent read's entry and the urgent read
+  itself 328, against its bound of 308 (B_old 96, L_U 24). The seed passed
+  on the RTL before the row guards and the park stack, and the miss has not
+  been traced. Seeds 7, 10, 12, 13, 16 and 17, which missed the bound by 2
+  to 98 cycles on that RTL, pass. Across the mix 10% to 12% of the rows
+  opened are closed again without a CAS (14% to 16% on the earlier RTL),
+  which the test reports and does not check.
+- Inside one class, the hits of an open row go before a miss of the same
+  bank, because each takes one CAS slot (Microarchitecture, section 4.4).
+  Younger urgent or lent lines that hit the row can therefore delay an
+  older urgent miss of that bank by one CAS each, and L_U does not count
+  them. The rule was chosen over an age compare per bank, which would need
+  the age of the oldest hit of every bank in each queue. No run of the test
+  list misses its bound by it, and no test sets up such a stream.
+- A queued urgent read ends a write drain from the next bundle. The
+  narrower rule, in which writes go on until the urgent read's first
+  command, is not in this release. `urgent_preempt_refresh`,
+  `urgent_preempt_load` and `urgent_preempt_aged` check that no write picked
+  after the urgent read's first pick delays its RD, and pass now that a new
+  read counts in the read level in the cycle of its CAM as well.
+- Release 1.0 is not declared. `opd_rob`, `opd_scheduler`, `opd_rd_queue`,
+  `opd_wr_queue` and `opd_cmd_queue` have not been laid out on the current
+  RTL, `make synth` and `make netlist` have not finished on it, and the
+  urgent read bound miss of `urgent_mix` seed 11 is a missed target. Of the
+  other units, `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were
+  laid out beside top-level testbench builds and runs, not alone on the
+  machine, and the rest alone on 1550bb2.
   `opd_rd_path` routes only with more memory than the machine has: its
   detailed router peaked at 23.7 GB by its own count (23.2 GB resident), and
   the run that passed had a 24 GB swap file added to the machine, of which
