@@ -3380,11 +3380,18 @@ release of a sequence when self-refresh is due, the refresh overrun, the
 debt carried through self-refresh, the lag of lost SREs, the REF count
 restart at an MRS to MR3 and the SRE floor of L - 1), on commit 41180bd. It
 ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB. The seventh
-is of the current RTL, on commit 1550bb2, with ``NUM_CORES=6`` in 41.6
-minutes and a peak of 5.0 GB; its worst path inside one unit runs in
-``opd_cmd_queue`` to ``urgent_act_o`` of the read queue, and its worst path
-between two units from ``opd_alert_replay`` to ``opd_cmd_queue``. Runs
-between the sixth and the seventh are not in the table.
+is of commit 1550bb2, with ``NUM_CORES=6`` in 41.6 minutes and a peak of
+5.0 GB; its worst path inside one unit runs in ``opd_cmd_queue`` to
+``urgent_act_o`` of the read queue, and its worst path between two units
+from ``opd_alert_replay`` to ``opd_cmd_queue``. The eighth is of the current
+RTL, with the row guards of section 4.4 and the park stack of section 7.4,
+on commit f8b0bf0, with ``NUM_CORES=6`` in 76.0 minutes beside a run of the
+test list and a peak of 5.5 GB. Its worst path inside one unit runs in the
+read queue from the pending read index to a CAS candidate register, and its
+worst path between two units from the mode copy ``write_miss_q`` of
+``opd_scheduler`` through the PRE pick to ``urgent_act_o`` of the read queue
+(+351.9 ps), with ``opd_alert_replay`` to ``opd_cmd_queue`` next
+(+393.6 ps). Runs between the sixth and the seventh are not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -3396,6 +3403,7 @@ between the sixth and the seventh are not in the table.
      - One-hot pick
      - Registered request
      - Refresh rules
+     - Commit 1550bb2
      - Current RTL
    * - Cells
      - 1,168,211
@@ -3405,6 +3413,7 @@ between the sixth and the seventh are not in the table.
      - 1,157,824
      - 1,159,399
      - 1,199,950
+     - 1,231,704
    * - Cell area
      - 149,031 um2
      - 146,142 um2
@@ -3413,6 +3422,7 @@ between the sixth and the seventh are not in the table.
      - 148,244 um2
      - 148,233 um2
      - 152,690 um2
+     - 156,198 um2
    * - Command queue, cells and area
      - 525,818 and 60,300 um2
      - 504,226 and 56,772 um2
@@ -3421,6 +3431,7 @@ between the sixth and the seventh are not in the table.
      - 512,458 and 57,430 um2
      - 511,035 and 57,235 um2
      - 513,387 and 57,573 um2
+     - 533,030 and 59,317 um2
    * - Worst setup slack, WC
      - +3.9 ps
      - +7.5 ps
@@ -3429,7 +3440,9 @@ between the sixth and the seventh are not in the table.
      - +304.0 ps
      - +306.6 ps
      - +310.7 ps
+     - +310.8 ps
    * - Failing endpoints, WC
+     - 0
      - 0
      - 0
      - 0
@@ -3445,6 +3458,7 @@ between the sixth and the seventh are not in the table.
      - +304.0 ps
      - +306.6 ps
      - +310.7 ps
+     - +310.8 ps
    * - Worst slack of a path between two units
      - +3.9 ps
      - +7.5 ps
@@ -3453,11 +3467,13 @@ between the sixth and the seventh are not in the table.
      - above +400 ps
      - above +400 ps
      - +370.9 ps
+     - +351.9 ps
    * - Paths between two units below 280 ps
      - not reported
      - not reported
      - 2,909
      - 2,204
+     - 0
      - 0
      - 0
      - 0

@@ -94,8 +94,8 @@ known issues).
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 287 runs), assertions on | every run passes but the known issues below | On the current RTL and testbench at `-O2`, six runs at a time beside `make synth`: 284 passed and the 3 known failures failed (`urgent_defer` seed 1, `bound_mix_writes` seed 5, `urgent_mix` seed 11). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches of the changed units passed on the current RTL (`cmd_queue` 35 runs, `axi_port` 12); `bank_timing` and `maint` passed 16 and 32 runs on the RTL of the row guards before the park stack was merged | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +310.7 ps, 0 failing endpoints, 1,199,950 cells, 152,690 um2, on commit 1550bb2 (the current RTL), 41.6 minutes with six threads, peak 5.0 GB, beside the CI run, the netlist checks and the unit benches | `make synth` |
-| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +370.9 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +310.7 ps, in `opd_cmd_queue`, on commit 1550bb2 (the current RTL) | `make synth` |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +310.8 ps, 0 failing endpoints, 1,231,704 cells, 156,198 um2, on commit f8b0bf0 (the current RTL), 76.0 minutes with six threads beside a run of the test list, peak 5.5 GB | `make synth` |
+| Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +351.9 ps, from `opd_scheduler` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +310.8 ps, in `opd_cmd_queue`, on commit f8b0bf0 (the current RTL) | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler` and `opd_wr_queue` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run on the current RTL and testbench | `make ci` |
@@ -150,7 +150,7 @@ they run and report without failing the suite.
   read counts in the read level in the cycle of its CAM as well.
 - Release 1.0 is not declared. `opd_rob`, `opd_scheduler`, `opd_rd_queue`,
   `opd_wr_queue` and `opd_cmd_queue` have not been laid out on the current
-  RTL, `make synth` and `make netlist` have not finished on it, and the
+  RTL, `make netlist` has not run on it, and the
   urgent read bound miss of `urgent_mix` seed 11 is a missed target. Of the
   other units, `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were
   laid out beside top-level testbench builds and runs, not alone on the
