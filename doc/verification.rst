@@ -110,10 +110,11 @@ still reads ``init_done`` low.
 The DFI monitor follows the open row of every bank and counts the two
 measures below from reset, or from the cycle in which a test clears them.
 Every test prints them on a ``RESULT`` line. ``urgent_mix``,
-``urgent_rob_hold``, the ``lend_*``, ``urgent_defer*`` and ``admit_*``
-tests and the tests that print their bound margins (``write_bound_urgent``,
-``read_bound_urgent``, ``scrub_rate_load`` and ``bound_mix_*``) also print
-them on ``MEASURE`` lines. They are not pass criteria, because the
+``urgent_rob_hold``, the ``lend_*`` tests but ``lend_chain``, the
+``urgent_defer*`` and ``admit_*`` tests and the tests that print their
+bound margins (``write_bound_urgent``, ``read_bound_urgent``,
+``scrub_rate_load`` and ``bound_mix_*``) also print them on ``MEASURE``
+lines. They are not pass criteria, because the
 specification states no rule for either.
 
 .. list-table::
@@ -3777,10 +3778,27 @@ the table below.
        against bounds of 502 to 554
    * - ``admit_rand`` seed 8
      - Pass
-     - No read over its bound. 30,655 queued writes counted in ``L_U`` over
-       1,703 urgent reads, at most 66 in one. The urgent read that waited for
-       the writes of a line of an older burst of its ID took 356 cycles
-       against a bound of 442, with 22 writes counted
+     - No read over its bound. 3,108 queued writes counted in ``L_U`` over
+       764 urgent reads, at most 20 in one. On the RTL before the row
+       guards, the urgent read that waited for the writes of a line of an
+       older burst of its ID took 356 cycles against 354 without the count
+   * - ``urgent_pass_parked`` seeds 1 to 3
+     - Pass
+     - Read A at most 120 cycles from its entry against a bound of 270, the
+       setup reached in 4 of 4 rounds of each seed. On the RTL before the
+       park stack, 317 and 318 cycles in every round
+   * - ``urgent_mix`` seeds 4, 7, 10, 12, 13, 15, 16 and 17
+     - Pass
+     - Least urgent margin 42, 8, 46, 5, 13, 26, 25 and 16 cycles. On the
+       RTL before the row guards and the park stack, seeds 7, 10, 12, 13,
+       16 and 17 failed by 2, 43, 56, 34, 98 and 31 cycles, with ``B_old``
+       of 58 to 184 beats, and seeds 4 and 15 passed with 8 and 0 cycles
+       to spare
+   * - ``urgent_mix`` seed 11
+     - Fail
+     - The urgent read of port 1 ID 0 took 328 cycles against 308, and the
+       older read of its ID (31 lines) ended 326 cycles after the urgent
+       entry (known issue). It passed on the RTL before the row guards
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In
@@ -3805,9 +3823,13 @@ that subtracts it instead of adding it. ``rand_ids`` seed 1 then reported
 own check of the 128-cycle figure outside a refresh, and none of its reads
 has more than three lines in ``L_U``.
 
-The count of queued writes in ``L_U`` was shown to matter in a copy of the
-testbench that leaves it out of the bound. ``admit_rand`` seed 8 then failed
-one urgent read, 356 cycles against 354, as it did before the count.
+The count of queued writes in ``L_U`` was shown to matter on the RTL before
+the row guards, in a copy of the testbench that leaves it out of the bound:
+``admit_rand`` seed 8 then failed one urgent read, 356 cycles against 354,
+and it passed with the count as first written, which took every write of
+the waited lines not yet issued at the urgent entry. The count of the
+current model takes only the writes issued while the urgent read is open,
+and its effect was not shown again.
 
 16. Coverage
 ============

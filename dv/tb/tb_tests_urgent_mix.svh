@@ -28,7 +28,7 @@ task automatic urgent_mix_port0(bit [29:0] pages[$]);
   end
 endtask
 
-// Bursts of up to four beats with a few long ones, 15% of them at AxQOS 15
+// Short random bursts with a few long ones, 15% of them at AxQOS 15
 task automatic urgent_mix_random(int max_open);
   tb_axi_txn txn;
   while (urgent_mix_on) begin
