@@ -129,12 +129,20 @@ they run and report without failing the suite.
   Seeds 1 to 3 pass with more long writes than before.
 - `urgent_mix` seed 11 fails: an older read of an urgent read's ID (31
   lines) ends 326 cycles after the urgent read's entry and the urgent read
-  itself 328, against its bound of 308 (B_old 96, L_U 24). The seed passed
-  on the RTL before the row guards and the park stack, and the miss has not
-  been traced. Seeds 7, 10, 12, 13, 16 and 17, which missed the bound by 2
-  to 98 cycles on that RTL, pass. Across the mix 10% to 12% of the rows
-  opened are closed again without a CAS (14% to 16% on the earlier RTL),
-  which the test reports and does not check.
+  itself 328, against its bound of 308 (B_old 96, L_U 24). Traced: the last
+  two lines of the older read, lent the class, entered the read queue late,
+  and in bank group 2, bank 0 four other rows were opened before theirs, three
+  of them for one-line urgent reads of port 0 whose AR came after the urgent
+  read's entry. The first pick stage of the read queue takes, within a
+  class and bank readiness, the entry that entered the queue first, not the
+  one whose burst entered its port tables first, so a lent line that reaches
+  the queue late goes after younger urgent lines of the same bank group.
+  Younger urgent work thus defers the urgent read, which section 6.4 does
+  not allow. The design has not been changed for it. The seed passed on the
+  RTL before the row guards, and seeds 7, 10, 12, 13, 16 and 17, which
+  missed the bound by 2 to 98 cycles on that RTL, pass. Across the mix 9.7%
+  to 11.2% of the rows opened are closed again without a CAS (14.4% to
+  16.2% on the earlier RTL), which the test reports and does not check.
 - Inside one class, the hits of an open row go before a miss of the same
   bank, because each takes one CAS slot (Microarchitecture, section 4.4).
   Younger urgent or lent lines that hit the row can therefore delay an
