@@ -3673,31 +3673,32 @@ size, before placement.
    * - ``opd_rob``
      - 52,830
      - ``RobEntries`` 32, ``Bursts`` 8
-     - 21,247
+     - 23,585
      - 20
    * - ``opd_rd_queue``
      - part of ``opd_cmd_queue``
      - ``Depth`` 8
-     - 26,812
+     - 27,645
      - 20
    * - ``opd_wr_queue``
      - part of ``opd_cmd_queue``
      - ``Depth`` 8
-     - 33,392
+     - 36,159
      - 20
    * - ``opd_cmd_queue``
      - 521,139
      - ``RdqEntries`` 9, ``WrqEntries`` 2, ``Ranks`` 1
-     - 35,481
+     - 37,197
      - 20
    * - ``opd_scheduler``
      - 64,999
      - ``Ranks`` 1
-     - 24,517
+     - 24,782
      - 20
 
-The layout counts of ``opd_maint``, ``opd_alert_replay``, ``opd_rob`` and
-``opd_rd_path`` are those of their layouts on the current RTL (below). The refresh rules of
+The layout counts of ``opd_maint``, ``opd_alert_replay``, ``opd_rob``,
+``opd_rd_path``, ``opd_scheduler``, ``opd_rd_queue``, ``opd_wr_queue`` and
+``opd_cmd_queue`` are those of their layouts on the current RTL (below). The refresh rules of
 section 5 have grown ``opd_maint``, which ``make synth`` now gives as 8,878
 cells at full size.
 
@@ -3708,7 +3709,11 @@ which sit in register-file macros, and is reduced to 8 burst records. At 16
 slots the slot data falls below the macro threshold of the RAM wrapper and is
 built from flops, which gives 73,073 cells.
 
-The read queue is 26,812 cells at 8 entries, 38,030 at 12 and 50,144 at 16.
+With the per-bank hit classes of section 4.4 the read queue is 27,645 cells
+at 8 entries and the write queue 36,159, by the synthesis step of their
+layouts on commit 2774ab9. The figures in the rest of this paragraph and the
+next are of earlier RTL. The read queue was 26,812 cells at 8 entries, 38,030
+at 12 and 50,144 at 16.
 The queues are laid out alone at 8 entries. The read queue has no urgent
 reserve of its own, so it runs at 8 entries although ``opd_top`` takes at
 least 9 (section 2.1). Its counts are those of the RTL before the area
@@ -3852,14 +3857,21 @@ picks the same reference.
 
 The layouts of the current RTL and constraints ran one unit at a time by
 ``make pnr``'s unit step, with no synthesis and no other layout beside them.
-The first nine rows of the table below, ``opd_rob`` and ``opd_rd_path`` ran
-on a copy of commit 1550bb2 with eight threads and nothing else on the
-machine (3.4 to 41.4 minutes each). The next five ran on a copy of commit
-a6a1582 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit
-df2920c. The RTL of every unit is that of the current commit. The package
-constant that changed after a6a1582, the reorder-buffer reserve, is read
-only by ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs
-on a6a1582 and df2920c ran top-level Verilator builds, one at a time, and
+``opd_rob``, ``opd_scheduler``, ``opd_wr_queue``, ``opd_rd_queue`` and
+``opd_cmd_queue``, whose RTL holds the row guards and the park stack, ran on
+a copy of commit 2774ab9. ``opd_rob`` ran with ``NUM_CORES=6``, and in its
+first nine minutes a top-level Verilator build of 76 seconds and testbench
+runs ran beside it. The other four ran with eight threads and nothing else on
+the machine. The package type that changed with them, the scheduler
+candidates, is used only by these units and ``opd_top``. The first nine rows
+of the table below and ``opd_rd_path`` ran on a copy of commit 1550bb2 with
+eight threads and nothing else on the machine (3.4 to 41.4 minutes each).
+``opd_axi_wr_split`` and ``opd_wr_path`` ran on a copy of commit a6a1582
+with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit df2920c.
+The RTL of every unit is that of the current commit. The package constant
+that changed after a6a1582, the reorder-buffer reserve, is read only by
+``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs on
+a6a1582 and df2920c ran top-level Verilator builds, one at a time, and
 testbench runs, and beside the run of ``opd_axi_rd_split`` also a CI run on
 two cores. Two earlier attempts at ``opd_rd_queue`` and ``opd_cmd_queue``,
 run side by side, and one at ``opd_axi_wr_split`` were stopped by the kernel
@@ -3867,7 +3879,9 @@ for lack of memory in the detailed router, when testbench builds ran beside
 them; the flow took each up again from its global route. The nine units of
 the first rows had been laid out before on commit fb787bf, with the same
 RTL, and gave the same worst setup slack wherever a figure of that run was
-kept.
+kept. The results of the five units on 2774ab9 come from one build folder,
+and those of the other twelve from the earlier runs above, so no single run
+of ``syn/check_pnr.py`` covers all 17.
 
 The results are given in the table below, as ``syn/check_pnr.py`` reports
 them. Slack and TNS are in ps, and a unit passes with every net routed, no
@@ -3954,13 +3968,13 @@ had zero unrouted nets and zero router violations.
      - 7.1
      - pass
    * - ``opd_scheduler``
-     - 1550bb2
-     - 33.5
-     - 41.1
-     - 749.4
-     - 12.8
-     - 257.1
-     - 12.6
+     - 2774ab9
+     - 18.4
+     - 22.0
+     - 739.4
+     - 16.6
+     - 306.3
+     - 12.5
      - pass
    * - ``opd_bank_timing``
      - 1550bb2
@@ -3981,31 +3995,31 @@ had zero unrouted nets and zero router violations.
      - 11.2
      - pass
    * - ``opd_rd_queue``
-     - a6a1582
-     - 118.8
-     - 45.4
-     - 1071.2
-     - 13.2
-     - 566.6
-     - 12.2
+     - 2774ab9
+     - 112.6
+     - 26.6
+     - 1086.4
+     - 9.9
+     - 586.9
+     - 13.1
      - pass
    * - ``opd_wr_queue``
-     - a6a1582
-     - 193.0
-     - 38.8
-     - 1100.0
-     - 8.8
-     - 572.7
-     - 15.4
+     - 2774ab9
+     - 127.8
+     - 40.0
+     - 1094.1
+     - 7.9
+     - 649.8
+     - 17.4
      - pass
    * - ``opd_cmd_queue``
-     - a6a1582
-     - 162.0
-     - 35.3
-     - 1120.1
-     - 8.5
-     - 537.0
-     - 15.6
+     - 2774ab9
+     - 65.1
+     - 12.7
+     - 1075.5
+     - 10.9
+     - 644.5
+     - 17.0
      - pass
    * - ``opd_wr_path``
      - a6a1582
@@ -4017,13 +4031,13 @@ had zero unrouted nets and zero router violations.
      - 17.8
      - pass
    * - ``opd_rob``
-     - 1550bb2
-     - 116.2
-     - 46.0
-     - 1071.0
-     - 12.8
-     - 396.2
-     - 12.4
+     - 2774ab9
+     - 89.5
+     - 9.6
+     - 1045.6
+     - 12.3
+     - 455.7
+     - 12.7
      - pass
    * - ``opd_axi_rd_split``
      - df2920c
@@ -4044,9 +4058,9 @@ had zero unrouted nets and zero router violations.
      - 23.2
      - pass
 
-The drop of 12 of the 17 units is above the 280 ps margin of the paths
+The drop of 13 of the 17 units is above the 280 ps margin of the paths
 between units in section 8.2; only ``opd_dfi_cmd``, ``opd_scrub``,
-``opd_init_seq``, ``opd_alert_replay`` and ``opd_scheduler`` stay below it.
+``opd_init_seq`` and ``opd_alert_replay`` stay below it.
 Whether the drop falls on paths that leave the unit was not checked for
 these runs.
 
