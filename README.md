@@ -148,8 +148,8 @@ they run and report without failing the suite.
   Younger urgent or lent lines that hit the row can therefore delay an
   older urgent miss of that bank by one CAS each, and L_U does not count
   them. The rule was chosen over an age compare per bank, which would need
-  the age of the oldest hit of every bank in each queue. No run of the test
-  list misses its bound by it, and no test sets up such a stream.
+  the age of the oldest hit of every bank in each queue. No miss of the test
+  list has been traced to it, and no test sets up such a stream.
 - A queued urgent read ends a write drain from the next bundle. The
   narrower rule, in which writes go on until the urgent read's first
   command, is not in this release. `urgent_preempt_refresh`,
