@@ -3863,9 +3863,10 @@ a copy of commit 2774ab9. ``opd_rob`` ran with ``NUM_CORES=6``, and in its
 first nine minutes a top-level Verilator build of 76 seconds and testbench
 runs ran beside it. The other four ran with eight threads and nothing else on
 the machine. The package type that changed with them, the scheduler
-candidates, is used only by these units and ``opd_top``. The first nine rows
-of the table below and ``opd_rd_path`` ran on a copy of commit 1550bb2 with
-eight threads and nothing else on the machine (3.4 to 41.4 minutes each).
+candidates, is used only by these units and ``opd_top``. The other eight of
+the first nine rows of the table below and ``opd_rd_path`` ran on a copy of
+commit 1550bb2 with eight threads and nothing else on the machine (3.4 to
+41.4 minutes each).
 ``opd_axi_wr_split`` and ``opd_wr_path`` ran on a copy of commit a6a1582
 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit df2920c.
 The RTL of every unit is that of the current commit. The package constant
@@ -3876,10 +3877,10 @@ testbench runs, and beside the run of ``opd_axi_rd_split`` also a CI run on
 two cores. Two earlier attempts at ``opd_rd_queue`` and ``opd_cmd_queue``,
 run side by side, and one at ``opd_axi_wr_split`` were stopped by the kernel
 for lack of memory in the detailed router, when testbench builds ran beside
-them; the flow took each up again from its global route. The nine units of
-the first rows had been laid out before on commit fb787bf, with the same
-RTL, and gave the same worst setup slack wherever a figure of that run was
-kept. The results of the five units on 2774ab9 come from one build folder,
+them; the flow took each up again from its global route. The eight units
+on 1550bb2 among the first rows had been laid out before on commit fb787bf,
+with the same RTL, and gave the same worst setup slack wherever a figure of
+that run was kept. The results of the five units on 2774ab9 come from one build folder,
 and those of the other twelve from the earlier runs above, so no single run
 of ``syn/check_pnr.py`` covers all 17.
 
