@@ -108,6 +108,7 @@ module opd_rd_queue
   logic                       pend_valid_q;
   opd_rd_lend_t [NumPorts-1:0] lend_q;
   logic         [  QIdxW-1:0] pend_idx_q;
+  logic         [   AgeW-1:0] pend_age_q;
   opd_cls_e                   pend_cls_q;
   logic         [  Depth-1:0] pend_line_q;
   logic         [    QIdxW:0] free_q;
@@ -262,6 +263,7 @@ module opd_rd_queue
       age_cls_q    <= '{default: AgeClsRead};
       pend_valid_q <= 1'b0;
       pend_idx_q   <= '0;
+      pend_age_q   <= '0;
       pend_cls_q   <= ClsNormal;
       pend_line_q  <= '0;
       free_q       <= (QIdxW + 1)'(Depth);
@@ -339,6 +341,7 @@ module opd_rd_queue
       lend_q       <= lend_i;
       pend_valid_q <= ins_valid_i;
       pend_idx_q   <= ins_idx;
+      pend_age_q   <= ins_i.age;
       pend_cls_q   <= ins_i.cls;
       pend_line_q  <= ins_line;
       if (ins_valid_i) begin
@@ -413,6 +416,18 @@ module opd_rd_queue
     end
   end
 
+  // Entries are ordered by the age of their burst, so a line that reaches the
+  // queue late still goes ahead of lines of younger bursts. The pending read
+  // is moved into place during its CAM cycle, when no pick can take it, which
+  // keeps the age compare off the insertion path.
+  logic [Depth-1:0] pend_older;
+
+  always_comb begin
+    for (int j = 0; j < Depth; j++) begin
+      pend_older[j] = valid_q[j] && !pend_vec[j] && (pend_age_q > age_q[j]);
+    end
+  end
+
   opd_age_matrix #(
       .Depth(Depth),
       .SlotW(GroupW)
@@ -422,6 +437,9 @@ module opd_rd_queue
       .ins_valid_i    (ins_valid_i),
       .ins_idx_i      (ins_idx),
       .ins_slot_i     ({ins_i.daddr.rank, ins_i.daddr.bg}),
+      .fix_valid_i    (pend_valid_q),
+      .fix_idx_i      (pend_idx_q),
+      .fix_older_i    (pend_older),
       .slot_i         (group),
       .older_o        (older),
       .older_in_slot_o(group_age)
@@ -782,6 +800,30 @@ module opd_rd_queue
   a_pend_line_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pend_valid_q |-> ((pend_line_q ^ a_pend_line) & valid_q & ~pend_vec) == '0);
+
+  // An entry never sits ahead of one whose burst is older
+  logic [Depth-1:0] a_live;
+  logic [Depth-1:0] a_age_inverted;
+
+  assign a_live = valid_q & ~pend_vec;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      a_age_inverted[i] = 1'b0;
+      for (int j = 0; j < Depth; j++) begin
+        if (a_live[i] && a_live[j] && older[i][j] && (age_q[j] < age_q[i])) begin
+          a_age_inverted[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_age_inverted == '0);
+
+  a_pend_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_valid_q |-> (age_q[pend_idx_q] == pend_age_q));
 
   // A forward source slot stays allocated until its forward is done
   for (genvar i = 0; i < Depth; i++) begin : g_fwd_chk

@@ -496,6 +496,9 @@ module opd_wr_queue
       .ins_valid_i    (ins_valid_i),
       .ins_idx_i      (ins_idx),
       .ins_slot_i     ({ins_i.daddr.rank, ins_i.daddr.bg}),
+      .fix_valid_i    (1'b0),
+      .fix_idx_i      ('0),
+      .fix_older_i    ('0),
       .slot_i         (group),
       .older_o        (),
       .older_in_slot_o(group_age)
