@@ -1116,12 +1116,20 @@ copies, and an assertion checks that all four agree. The 64 miss keys of the
 write queue and the row guards of the 32 banks are thereby kept off the
 flop that leads the CAS pick.
 
-Each queue keeps its insertion order in ``opd_age_matrix``, as one register
-bit for each pair of entries. The order of the reverse pair is the inverse
-of that bit. The order among entries of the same rank and bank group is the
-stored order masked by a compare of the two groups, which is valid because
-the group of an entry does not change while it is live. The compare starts
-from registers and settles well before the candidates of a pick.
+Each queue keeps the order of its entries in ``opd_age_matrix``, as one
+register bit for each pair of entries. The order of the reverse pair is the
+inverse of that bit. A new entry is written as the youngest. The write queue
+keeps that insertion order. The read queue orders its entries by the age of
+their burst (the cycles since its AR handshake), because the lines of a long
+burst reach the queue over many cycles and a late line must still go ahead of
+the lines of younger bursts. In the CAM cycle, while the new read takes part
+in no pick, its pairs are rewritten so that it sits ahead of every entry with
+a smaller age and behind the rest. Lines of one burst keep their insertion
+order, and the compare runs from registers rather than on the insertion path.
+The order among entries of the same rank and bank group is the stored order
+masked by a compare of the two groups, which is valid because the group of an
+entry does not change while it is live. The compare starts from registers and
+settles well before the candidates of a pick.
 ``opd_age_pick`` first finds the highest key present in each group and then
 takes the oldest entry of that key, so every pick is a single AND-OR across
 the queue.
