@@ -119,6 +119,9 @@ module opd_rd_queue
   logic         [  Depth-1:0] pend_vec;
   logic                       picked;
   logic         [  Depth-1:0] picked_vec;
+  logic         [  Depth-1:0] pend_older;
+  logic         [  Depth-1:0] age_heir;
+  logic         [  Depth-1:0] moved;
 
   assign ins_idx    = first_free(valid_q);
   assign pend_vec   = pend_valid_q ? (Depth'(1) << pend_idx_q) : '0;
@@ -273,6 +276,9 @@ module opd_rd_queue
         hit_q[i]  <= row_hit_next(daddr_q[i], hit_q[i], pick_i);
         prep_q[i] <= prep_q[i] || bank_touched(daddr_q[i], pick_i);
         age_q[i]  <= valid_q[i] ? (age_q[i] + AgeW'(age_q[i] != '1)) : '0;
+        if (age_heir[i]) begin
+          age_q[i] <= pend_age_q + AgeW'(pend_age_q != '1);
+        end
         aged_q[i] <= valid_q[i] && (age_q[i] >= age_thr_i[age_cls_q[i]]);
 
         if (merge_done_i.valid && (merge_done_i.idx == fwd_idx_q[i])) begin
@@ -419,14 +425,17 @@ module opd_rd_queue
   // Entries are ordered by the age of their burst, so a line that reaches the
   // queue late still goes ahead of lines of younger bursts. The pending read
   // is moved into place during its CAM cycle, when no pick can take it, which
-  // keeps the age compare off the insertion path.
-  logic [Depth-1:0] pend_older;
-
+  // keeps the age compare off the insertion path. A read of the line that
+  // entered earlier but is younger is moved with it and takes its age,
+  // because the pending read waits for it.
   always_comb begin
     for (int j = 0; j < Depth; j++) begin
       pend_older[j] = valid_q[j] && !pend_vec[j] && (pend_age_q > age_q[j]);
     end
   end
+
+  assign age_heir = (pend_valid_q && !cam_fwd_i) ? (rar_newest & pend_older) : '0;
+  assign moved    = pend_vec | age_heir;
 
   opd_age_matrix #(
       .Depth(Depth),
@@ -437,9 +446,8 @@ module opd_rd_queue
       .ins_valid_i    (ins_valid_i),
       .ins_idx_i      (ins_idx),
       .ins_slot_i     ({ins_i.daddr.rank, ins_i.daddr.bg}),
-      .fix_valid_i    (pend_valid_q),
-      .fix_idx_i      (pend_idx_q),
-      .fix_older_i    (pend_older),
+      .fix_i          (moved),
+      .fix_older_i    (pend_older & ~age_heir),
       .slot_i         (group),
       .older_o        (older),
       .older_in_slot_o(group_age)
