@@ -1126,6 +1126,12 @@ the lines of younger bursts. In the CAM cycle, while the new read takes part
 in no pick, its pairs are rewritten so that it sits ahead of every entry with
 a smaller age and behind the rest. Lines of one burst keep their insertion
 order, and the compare runs from registers rather than on the insertion path.
+A read that waits for an earlier-written read of its line
+passes its age to that read when the waited-for read is younger. Both are
+moved in the same cycle, and the order between them is kept, so no younger
+work can pass the read that the older one waits for. The age is passed one
+step per CAM cycle, so in a chain of three or more reads of one line the
+first read takes only the age of the second.
 The order among entries of the same rank and bank group is the stored order
 masked by a compare of the two groups, which is valid because the group of an
 entry does not change while it is live. The compare starts from registers and
