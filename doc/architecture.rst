@@ -1119,7 +1119,9 @@ flop that leads the CAS pick.
 Each queue keeps the order of its entries in ``opd_age_matrix``, as one
 register bit for each pair of entries. The order of the reverse pair is the
 inverse of that bit. A new entry is written as the youngest. The write queue
-keeps that insertion order. The read queue orders its entries by the age of
+keeps that insertion order, which is its age order as well, because the age
+of a write counts from its entry into the queue. The read queue orders its
+entries by the age of
 their burst (the cycles since its AR handshake), because the lines of a long
 burst reach the queue over many cycles and a late line must still go ahead of
 the lines of younger bursts. In the CAM cycle, while the new read takes part
