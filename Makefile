@@ -108,6 +108,7 @@ model:
 formal:
 	formal/bank_timing/run.sh $(BUILD)/formal prove
 	formal/rd_queue/run.sh $(BUILD)/formal_rd_queue
+	formal/age_matrix/run.sh $(BUILD)/formal_age_matrix
 
 mutants:
 	mutants/run.sh $(BUILD)/mutants

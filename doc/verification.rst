@@ -2957,15 +2957,20 @@ Specification, section 7.5) can only be left by a reset.
 
 SymbiYosys proves that ``opd_rd_queue`` loses, duplicates and starves no
 read. The harness ``opd_rd_queue_harness`` places the queue beside a
-reference queue that holds every written read by slot, with its payload, its
-rank in write order, its forward state and its same-line dependency. From
-the reference the harness predicts the CAS, miss and forward candidate of
-every group one cycle ahead. The prediction takes the eligible read with the
-highest key and the oldest of equal keys, drops the read picked in that
-cycle and places the read being written in an empty slot. The harness reads
-``ins_idx``, ``valid_q``, ``hit_q``, ``aged_q`` and ``lent_q`` of the design
-directly, so row tracking and aging are taken from the design and not
-checked against a model.
+reference queue that holds every written read by slot, with its payload, the
+age of its burst, its rank in burst-age order and in write order, its
+forward state and its same-line dependency. A read is written as the
+youngest in both orders. At the end of its CAM cycle it moves ahead of every
+held read whose burst age is smaller, and reads of equal age keep their
+write order. The same-line dependency follows the write order. From the
+reference the harness predicts the CAS, miss and forward candidate of every
+group one cycle ahead. The prediction takes the eligible read with the
+highest key and the oldest burst of equal keys, drops the read picked in
+that cycle and places the read being written in an empty slot. The harness
+reads ``ins_idx``, ``valid_q``, ``hit_q``, ``aged_q`` and ``lent_q`` of the
+design directly, so row tracking and the aging flag are taken from the
+design and not checked against a model. The burst age of every entry is
+checked against the reference.
 
 Every task builds a queue of four entries through the parameter ``Depth`` of
 ``opd_rd_queue`` (default ``RdqDepth``). The 64-entry queue is covered by
@@ -2985,8 +2990,14 @@ are assumptions in the proofs and assertions on the stimulus in simulation.
    * - The first cycle is in reset
      - All
    * - A read is written only while ``free_o`` is not zero, with class
-       normal, urgent or scrub
+       normal, urgent or scrub. Its age (``ins_i.age``) is free
      - All
+   * - A line is written at most 8 cycles after its AR (``LateAge``), so its
+       age is at most 8
+     - ``present``, ``live``, ``urgent``, ``cover``
+   * - A line is never older than a held read of the same line that is not
+       picked in that cycle
+     - ``present``, ``live``, ``urgent``, ``cover``
    * - ``ins_hit_i`` is ``row_hit_next`` of ``ins_hit_fill_i`` and the pick
        of the cycle, as in ``opd_cmd_queue``
      - All
@@ -3025,14 +3036,23 @@ entries that the port arbiter keeps free for urgent reads are outside the
 queue and are checked by the assertion ``a_rq_reserve`` of
 ``opd_port_arb`` in simulation only.
 
+The age of a line is the age of its AR, so a line can be written older than
+reads already held and pass them. The two rules on late lines bound these
+passes. A read can only be passed while it is younger than 8 cycles, so it
+is passed at most 7 times. A line that is older than a held read of its own
+line would move ahead of that read and still wait for it, and the oldest
+read would then wait for a younger read that the pick rule never forces
+out. Such a line is excluded from the fair tasks, so no bound is proven for
+it. The task ``prove`` places no limit on ages.
+
 13.2 Properties
 ---------------
 
 The checked properties are listed below. The invariants ``a_order``,
-``a_matrix``, ``a_entry_state``, ``a_pend``, ``a_fair_state``,
-``a_oldest_counts``, ``a_oldest_young``, ``a_oldest_shown``,
-``a_oldest_gap``, ``a_stay_credit`` and ``a_credit`` tie the design state to
-the reference and make the properties inductive.
+``a_matrix``, ``a_entry_state``, ``a_pend``, ``a_age``, ``a_fair_state``,
+``a_line_order``, ``a_oldest_counts``, ``a_oldest_young``,
+``a_oldest_shown``, ``a_oldest_gap``, ``a_stay_credit`` and ``a_credit`` tie
+the design state to the reference and make the properties inductive.
 
 .. list-table::
    :header-rows: 1
@@ -3073,11 +3093,23 @@ the reference and make the properties inductive.
    * - ``a_cands_ordered``
      - Every candidate equals the predicted one
      - All
+   * - ``a_age_order``
+     - No held read sits behind a read whose burst age is smaller in the
+       age matrix of the design, the pending read aside
+     - All
+   * - ``a_cands_by_age``
+     - No candidate that is not fresh names a read while an eligible read
+       of its group with the same key and a larger burst age existed in the
+       cycle in which the candidate was chosen
+     - All
+   * - ``a_pick_by_age``
+     - The same for every CAS and forward pick
+     - All
    * - ``a_oldest_presented``
      - The oldest read is presented at least once in every 8 cycles
      - ``present``, ``live``, ``urgent``
    * - ``a_picked_in_time``
-     - Every read is picked within 128 cycles of its write
+     - Every read is picked within 576 cycles of its write
      - ``live``, ``urgent``
 
 13.3 Bounds
@@ -3088,10 +3120,14 @@ larger of the aging threshold and the merge wait. From then on it wins its
 group in every cycle in which its bank is ready, so it goes unpresented for
 less than 3 + 3 + 2 = 8 cycles. Under the pick rule it leaves within
 4 × 8 = 32 cycles of becoming the oldest. A read has at most three older
-reads, so it is picked within 4 × 32 = 128 cycles. The same argument
-holds in the task ``urgent``, where every read carries the urgent key.
-These bounds are proven but not shown to be tight. The cover task reaches an oldest read unpresented
-for 3 cycles and a pick 6 cycles after the write.
+reads at its move. Each of the at most 7 late lines that pass it adds one
+read ahead of it and can also restart the oldest read, which costs a second
+32 cycles, so it is picked within (4 + 2 × 7) × 32 = 576 cycles. The same
+argument holds in the task ``urgent``, where every read carries the urgent
+key. These bounds are proven but not shown to be tight. The cover task
+reaches an oldest read unpresented for 3 cycles, a pick 6 cycles after the
+write, and a late line that passes a read of its group with the same key
+and is picked first.
 
 13.4 Running the proofs
 -----------------------
@@ -3100,7 +3136,7 @@ for 3 cycles and a pick 6 cycles after the write.
 ``formal/rd_queue/rd_queue.sby`` from the repository root, two solver
 processes at a time, and exits non-zero on a failed or undecided task. Tasks
 can be named after the folder. The tasks and their last results are listed
-below. The whole run took 127 s on the shared machine.
+below. The whole run took 192 s on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -3124,11 +3160,11 @@ below. The whole run took 127 s on the shared machine.
    * - ``urgent``
      - Fair with the pick rule, urgent reads only
      - k-induction, depth 2
-     - Pass, unbounded (108 s)
+     - Pass, unbounded (130 s)
    * - ``cover``
      - Fair with the pick rule
      - Cover search, bounded at 10 cycles
-     - All 8 covers reached by cycle 9
+     - All 11 covers reached by cycle 9
 
 Each defect below was planted in a copy of the design and reported by a
 bounded search of 6 to 16 cycles. The last row was run on the task
@@ -3162,6 +3198,16 @@ bounded search of 6 to 16 cycles. The last row was run on the task
      - ``a_oldest_presented`` after 12 cycles
    * - An urgent read is written with the aging class of a normal read
      - ``a_fair_state`` after 3 cycles
+   * - The pending read is never moved
+     - ``a_matrix``, ``a_age_order``, ``a_cands_by_age``, ``a_pick_by_age``
+   * - The pending read moves ahead of reads of older bursts
+     - ``a_matrix``, ``a_age_order``, ``a_cands_by_age``, ``a_pick_by_age``
+   * - The move writes the inverse order into the age matrix
+     - ``a_matrix``, ``a_age_order``, ``a_cands_by_age``, ``a_pick_by_age``
+   * - The pending read also moves ahead of reads of equal age
+     - ``a_matrix``, ``a_cands_ordered``
+   * - A read is written with age zero instead of ``ins_i.age``
+     - ``a_age``, ``a_matrix``, ``a_age_order``, ``a_cands_by_age``
 
 13.5 Simulation
 ---------------
@@ -3171,10 +3217,13 @@ scheduler ``opd_rd_queue_tb`` in Verilator, where every property is a
 concurrent assertion. The four builds are a queue of four entries, a queue
 of 64 entries, a queue of four entries with a fair scheduler that passes
 the oldest read over as often as the rules allow, and the same with urgent
-reads only. Each build runs 20000 cycles (``CYCLES``) with seeds 1 to 3 and
-fails unless read, fresh and forward picks all occurred. The results below are from the unit step of the CI run of section 18.4, in
-which all 34 checks passed. The measured figures are from the run in which
-the bench was added.
+reads only. A line is written with a random age of at most 8 cycles. Without
+the fair scheduler, one line in 20 carries a saturated or random 16-bit age
+instead, and the fair scheduler lowers the age of a line to that of every
+held read of its line. Each build runs 20000 cycles (``CYCLES``) with seeds
+1 to 3 and fails unless read, fresh and forward picks and passes by late
+lines all occurred. The results below are from one run of the script, in
+which all 12 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -3184,16 +3233,44 @@ the bench was added.
      - Longest wait from write to pick
    * - Four entries
      - Pass, 3 seeds
-     - 130 cycles
+     - 133 cycles
    * - 64 entries
      - Pass, 3 seeds
-     - 697 cycles
+     - 753 cycles
    * - Four entries, fair scheduler
      - Pass, 3 seeds
-     - 14 cycles
+     - 17 cycles
    * - Four entries, fair scheduler, urgent reads only
      - Pass, 3 seeds
-     - 16 cycles
+     - 19 cycles
+
+13.6 Age matrix
+---------------
+
+``formal/age_matrix/run.sh <work folder>`` proves ``opd_age_matrix`` on six
+entries with free inputs, the only rule being that the move never names the
+entry written in the same cycle. The harness ``opd_age_matrix_harness``
+checks the properties below. The task ``prove`` is a k-induction of depth 2
+and passed in 1 s, and the task ``cover`` reaches a move in the cycle of a
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_pairs``
+     - Every pair of entries is ordered one way, and no entry is older than
+       itself
+   * - ``a_slot``
+     - The same-slot order is the order masked by a slot compare
+   * - ``a_ins_youngest``
+     - A written entry is younger than every other entry
+   * - ``a_fix_order``
+     - A moved entry is younger than exactly the entries it was not older
+       than, the entry written in the same cycle aside
+   * - ``a_order_kept``
+     - Pairs without a written or moved entry keep their order
 
 14. Feature tests
 =================

@@ -2,10 +2,11 @@
 // opd_rd_queue_harness.sv : reference read queue around opd_rd_queue
 // =============================================================================
 
-// The reference keeps every inserted read by slot with its insertion order,
-// forward state and same-line dependency, and predicts each candidate one
-// cycle ahead. With Fair set, the environment also meets the fairness rules
-// of the starvation bound and the bound is checked.
+// The reference keeps every inserted read by slot with its burst age, its
+// rank in burst-age order and in write order, its forward state and its
+// same-line dependency, and predicts each candidate one cycle ahead. With
+// Fair set, the environment also meets the fairness rules of the starvation
+// bound and the bound is checked.
 module opd_rd_queue_harness
   import opd_pkg::*;
 #(
@@ -20,7 +21,9 @@ module opd_rd_queue_harness
   // Presentation of the oldest read by which it is picked, zero for none
   parameter int unsigned Passes    = 0,
   // With Fair set, every read is urgent instead of none
-  parameter bit          Urgent    = 1'b0
+  parameter bit          Urgent    = 1'b0,
+  // With Fair set, cycles from the AR of a line to its write, at most
+  parameter int unsigned LateAge   = 8
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -53,8 +56,11 @@ module opd_rd_queue_harness
   localparam int unsigned Settle = (ThrMax > MergeWait) ? ThrMax : MergeWait;
   localparam int unsigned IdleBound = ReadyGap + Settle + 2;
   localparam int unsigned Credit = IdleBound * Passes;
-  localparam int unsigned Bound = Depth * Credit;
-  // Counters are as wide as the design age, which the wait must equal
+  // A read is passed by a late line at most LatePasses times, and each pass
+  // can cost two departures of the oldest read
+  localparam int unsigned LatePasses = (LateAge > 1) ? LateAge - 1 : 0;
+  localparam int unsigned Bound = (Depth + 2 * LatePasses) * Credit;
+  // Counters are as wide as the design age
   localparam int unsigned CountW = AgeW;
   localparam logic [CountW-1:0] CountMax = '1;
 
@@ -69,6 +75,12 @@ module opd_rd_queue_harness
 
   function automatic count_t bump(count_t value);
     return (value == CountMax) ? CountMax : value + count_t'(1);
+  endfunction
+
+  function automatic logic [AgeW-1:0] age_sum(logic [AgeW-1:0] age, count_t cycles);
+    logic [AgeW:0] sum;
+    sum = (AgeW + 1)'(age) + (AgeW + 1)'(cycles);
+    return sum[AgeW] ? '1 : sum[AgeW-1:0];
   endfunction
 
   function automatic opd_age_cls_e age_class(opd_cls_e cls);
@@ -167,10 +179,15 @@ module opd_rd_queue_harness
   // Reference entries
   // ===========================================================================
 
+  // order_q ranks the reads by the age of their burst and written_q by their
+  // write. The read written in the previous cycle is the youngest in both
+  // until the end of its CAM cycle, when it moves ahead of every read whose
+  // burst is younger.
   logic        [Depth-1:0] held_q;
   opd_rq_ins_t             held_ins_q  [Depth];
+  logic        [ AgeW-1:0] age_q       [Depth];
   logic        [QIdxW-1:0] order_q     [Depth];
-  logic        [QIdxW-1:0] ins_order_q [Depth];
+  logic        [QIdxW-1:0] written_q   [Depth];
   logic        [Depth-1:0] fwd_q;
   logic        [Depth-1:0] fwd_ready_q;
   logic        [QIdxW-1:0] fwd_idx_q   [Depth];
@@ -179,6 +196,7 @@ module opd_rd_queue_harness
 
   logic        [  QIdxW:0] held_count;
   logic        [  QIdxW:0] kept_count;
+  logic        [Depth-1:0] kept;
   logic        [Depth-1:0] pend_vec;
   logic        [Depth-1:0] dram;
 
@@ -191,31 +209,62 @@ module opd_rd_queue_harness
     end
   end
 
+  assign kept     = held_q & ~pick_vec;
   assign pend_vec = last_valid_q ? (Depth'(1) << last_slot_q) : '0;
   assign dram     = held_q & ~pend_vec & ~fwd_q;
+
+  // Move of the pending read
+  logic                   move;
+  logic       [Depth-1:0] passed;
+  logic       [QIdxW-1:0] order_next[Depth];
+
+  assign move = last_valid_q && kept[last_slot_q];
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      passed[i] = move && kept[i] && !pend_vec[i] && (age_q[i] < age_q[last_slot_q]);
+    end
+    for (int i = 0; i < Depth; i++) begin
+      order_next[i] = '0;
+      for (int k = 0; k < Depth; k++) begin
+        if ((k != i) && kept[k]) begin
+          if (move && pend_vec[k]) begin
+            order_next[i] += QIdxW'(passed[i]);
+          end else if (move && pend_vec[i]) begin
+            order_next[i] += QIdxW'(!passed[k]);
+          end else begin
+            order_next[i] += QIdxW'(order_q[k] < order_q[i]);
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q       <= '0;
       held_ins_q   <= '{default: opd_rq_ins_t'('0)};
+      age_q        <= '{default: '0};
       order_q      <= '{default: '0};
-      ins_order_q  <= '{default: '0};
+      written_q    <= '{default: '0};
       fwd_q        <= '0;
       fwd_ready_q  <= '0;
       fwd_idx_q    <= '{default: '0};
       last_valid_q <= 1'b0;
       last_slot_q  <= '0;
     end else begin
-      // Removal closes the gap in the order
+      // Removal closes the gap in both orders
       for (int i = 0; i < Depth; i++) begin
-        if (picked && held_q[ctl_i.rq_idx] && (order_q[ctl_i.rq_idx] < order_q[i])) begin
-          order_q[i] <= order_q[i] - 1'b1;
+        order_q[i] <= order_next[i];
+        if (picked && held_q[ctl_i.rq_idx] && (written_q[ctl_i.rq_idx] < written_q[i])) begin
+          written_q[i] <= written_q[i] - 1'b1;
         end
         if (merge_done_i.valid && (merge_done_i.idx == fwd_idx_q[i])) begin
           fwd_ready_q[i] <= 1'b1;
         end
+        age_q[i] <= held_q[i] ? age_sum(age_q[i], count_t'(1)) : '0;
       end
-      held_q <= (held_q & ~pick_vec) | ins_vec;
+      held_q <= kept | ins_vec;
 
       // Forward decision one cycle after the write
       if (last_valid_q) begin
@@ -228,8 +277,9 @@ module opd_rd_queue_harness
       last_slot_q  <= ins_slot;
       if (ins_valid_i) begin
         held_ins_q[ins_slot]  <= ins_i;
+        age_q[ins_slot]       <= ins_i.age;
         order_q[ins_slot]     <= kept_count[QIdxW-1:0];
-        ins_order_q[ins_slot] <= kept_count[QIdxW-1:0];
+        written_q[ins_slot]   <= kept_count[QIdxW-1:0];
         fwd_q[ins_slot]       <= 1'b0;
         fwd_ready_q[ins_slot] <= 1'b0;
       end
@@ -240,8 +290,8 @@ module opd_rd_queue_harness
   // Same-line order
   // ===========================================================================
 
-  // An entry is blocked by any older DRAM-bound read of its line, and pred
-  // is the youngest of those.
+  // An entry is blocked by any DRAM-bound read of its line written before it,
+  // and pred is the last written of those.
   logic [Depth-1:0] blocked;
   logic [Depth-1:0] newest;
   logic [QIdxW-1:0] pred   [Depth];
@@ -253,8 +303,8 @@ module opd_rd_queue_harness
       pred[i]    = '0;
       for (int j = 0; j < Depth; j++) begin
         if ((j != i) && dram[j] && same_line(held_ins_q[j].daddr, held_ins_q[i].daddr)) begin
-          if (order_q[j] < order_q[i]) begin
-            if (!blocked[i] || (order_q[j] > order_q[pred[i]])) begin
+          if (written_q[j] < written_q[i]) begin
+            if (!blocked[i] || (written_q[j] > written_q[pred[i]])) begin
               pred[i] = QIdxW'(j);
             end
             blocked[i] = 1'b1;
@@ -486,18 +536,109 @@ module opd_rd_queue_harness
   end
 
   // ===========================================================================
+  // Burst-age order of candidates and picks
+  // ===========================================================================
+
+  // A read is beaten when an eligible read of its group with the same key
+  // has an older burst. Candidates are chosen a cycle ahead, so the flags of
+  // the choosing cycle are kept for the candidates and picks of the next.
+  logic [Depth-1:0] cas_beaten;
+  logic [Depth-1:0] miss_beaten;
+  logic [Depth-1:0] fwd_beaten;
+  logic [Depth-1:0] cas_beaten_q;
+  logic [Depth-1:0] miss_beaten_q;
+  logic [Depth-1:0] fwd_beaten_q;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      cas_beaten[i]  = 1'b0;
+      miss_beaten[i] = 1'b0;
+      fwd_beaten[i]  = 1'b0;
+      for (int j = 0; j < Depth; j++) begin
+        if ((j != i) && (age_q[j] > age_q[i])) begin
+          if (entry_group[j] == entry_group[i]) begin
+            cas_beaten[i]  |= cas_elig[j] && (cas_key[j] == cas_key[i]);
+            miss_beaten[i] |= miss_elig[j] && (miss_key[j] == miss_key[i]);
+          end
+          fwd_beaten[i] |= fwd_elig[j] && (fwd_key[j] == fwd_key[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_beaten_q  <= '0;
+      miss_beaten_q <= '0;
+      fwd_beaten_q  <= '0;
+    end else begin
+      cas_beaten_q  <= cas_beaten & cas_elig;
+      miss_beaten_q <= miss_beaten & miss_elig;
+      fwd_beaten_q  <= fwd_beaten & fwd_elig;
+    end
+  end
+
+  logic cands_by_age;
+  logic pick_by_age;
+
+  always_comb begin
+    cands_by_age = 1'b1;
+    for (int r = 0; r < MaxRanks; r++) begin
+      for (int g = 0; g < NumBg; g++) begin
+        if (cas_o[r][g].valid && !cas_o[r][g].fresh) begin
+          cands_by_age &= !cas_beaten_q[cas_o[r][g].idx];
+        end
+        if (miss_o[r][g].valid && !miss_o[r][g].fresh) begin
+          cands_by_age &= !miss_beaten_q[miss_o[r][g].idx];
+        end
+      end
+    end
+    if (fwd_o.valid) begin
+      cands_by_age &= !fwd_beaten_q[fwd_o.idx];
+    end
+  end
+
+  // A fresh pick is of a read that no eligible read stood against
+  assign pick_by_age = !picked || pend_vec[ctl_i.rq_idx] ||
+                       !((ctl_i.op == QopRead) ? cas_beaten_q[ctl_i.rq_idx] :
+                                                 fwd_beaten_q[ctl_i.rq_idx]);
+
+  // ===========================================================================
   // Cover helpers
   // ===========================================================================
 
   logic [Depth-1:0] was_blocked_q;
+  logic [Depth-1:0] moved_ahead_q[Depth];
   logic             dependent_pick;
   logic             fresh_pick;
+  logic             late_first;
 
+  // moved_ahead_q[i] holds the reads that i passed in its move
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       was_blocked_q <= '0;
+      moved_ahead_q <= '{default: '0};
     end else begin
       was_blocked_q <= (was_blocked_q | (dram & blocked)) & ~ins_vec;
+      for (int i = 0; i < Depth; i++) begin
+        moved_ahead_q[i] <= ins_vec[i] ? '0 : (moved_ahead_q[i] & ~ins_vec);
+      end
+      if (move) begin
+        moved_ahead_q[last_slot_q] <= passed;
+      end
+    end
+  end
+
+  // A late read is picked while a read that it passed is still eligible with
+  // the same key in its group
+  always_comb begin
+    late_first = 1'b0;
+    for (int j = 0; j < Depth; j++) begin
+      if ((ctl_i.op == QopRead) && !pend_vec[ctl_i.rq_idx] && moved_ahead_q[ctl_i.rq_idx][j] &&
+          held_q[j] && cas_elig[j] && (entry_group[j] == entry_group[ctl_i.rq_idx]) &&
+          (cas_key[j] == cas_key[ctl_i.rq_idx])) begin
+        late_first = 1'b1;
+      end
     end
   end
 
@@ -518,6 +659,8 @@ module opd_rd_queue_harness
   logic entry_state_ok;
   logic pend_ok;
   logic pend_line_ok;
+  logic age_match;
+  logic age_order_ok;
 
   assign ins_free  = !ins_valid_i || ((int'(ins_slot) < Depth) && !held_q[ins_slot]);
   assign pick_held = !picked || ((int'(ctl_i.rq_idx) < Depth) && held_q[ctl_i.rq_idx]);
@@ -527,8 +670,11 @@ module opd_rd_queue_harness
       fwd_q[ctl_i.rq_idx] && fwd_ready_q[ctl_i.rq_idx]);
   assign pend_ok = (pend_valid_o == last_valid_q) && (!last_valid_q ||
       ((u_dut.pend_idx_q == last_slot_q) && (int'(last_slot_q) < Depth) && held_q[last_slot_q] &&
-       ((QIdxW + 1)'(order_q[last_slot_q]) == held_count - 1'b1) && pend_line_ok &&
-       (u_dut.pend_cls_q == held_ins_q[last_slot_q].cls)));
+       ((QIdxW + 1)'(order_q[last_slot_q]) == held_count - 1'b1) &&
+       ((QIdxW + 1)'(written_q[last_slot_q]) == held_count - 1'b1) && pend_line_ok &&
+       (u_dut.pend_cls_q == held_ins_q[last_slot_q].cls) &&
+       (u_dut.pend_age_q == held_ins_q[last_slot_q].age) &&
+       (age_q[last_slot_q] == held_ins_q[last_slot_q].age)));
 
   // The line compare of the pending read, registered at its insertion
   always_comb begin
@@ -546,18 +692,26 @@ module opd_rd_queue_harness
     order_ok       = 1'b1;
     matrix_ok      = 1'b1;
     entry_state_ok = 1'b1;
+    age_match      = 1'b1;
+    age_order_ok   = 1'b1;
     for (int i = 0; i < Depth; i++) begin
       matrix_ok &= !u_dut.older[i][i];
       if (held_q[i]) begin
+        age_match &= u_dut.age_q[i] == age_q[i];
         payload_kept &= (u_dut.daddr_q[i] == held_ins_q[i].daddr) &&
                         (u_dut.cls_q[i] == held_ins_q[i].cls) &&
                         (u_dut.port_q[i] == held_ins_q[i].port) &&
                         (u_dut.slot_q[i] == held_ins_q[i].slot);
-        order_ok &= (QIdxW + 1)'(order_q[i]) < held_count;
+        order_ok &= ((QIdxW + 1)'(order_q[i]) < held_count) &&
+                    ((QIdxW + 1)'(written_q[i]) < held_count);
         for (int j = 0; j < Depth; j++) begin
           if ((j != i) && held_q[j]) begin
-            order_ok  &= order_q[i] != order_q[j];
+            order_ok  &= (order_q[i] != order_q[j]) && (written_q[i] != written_q[j]);
             matrix_ok &= u_dut.older[i][j] == (order_q[j] < order_q[i]);
+            // No read of the design sits behind a read of a younger burst
+            if (!pend_vec[i] && !pend_vec[j] && u_dut.older[i][j]) begin
+              age_order_ok &= age_q[j] >= age_q[i];
+            end
           end
         end
 
@@ -587,6 +741,7 @@ module opd_rd_queue_harness
 
   typedef logic [3:0] gap_t;
   typedef logic [7:0] pass_t;
+  typedef logic [7:0] budget_t;
 
   gap_t   [NumBanks-1:0] ready_gap_q;
   gap_t                  merge_wait_q[Depth];
@@ -595,6 +750,7 @@ module opd_rd_queue_harness
   count_t                stay_q;
   count_t                settled_q;
   pass_t                 pass_q;
+  budget_t               budget_q    [Depth];
 
   logic   [   Depth-1:0] oldest;
   logic   [   QIdxW-1:0] oldest_idx;
@@ -615,6 +771,15 @@ module opd_rd_queue_harness
   // The oldest read is settled once it is aged and eligible, and stays so
   assign settled = |(oldest & u_dut.aged_q & (cas_elig | miss_elig | fwd_elig));
 
+  // The oldest read is restarted when it leaves or a late read moves ahead of
+  // it. budget_q counts the departures of the oldest that a read may wait
+  // for, one per read ahead of it at its move and two per late read that
+  // passes it, because a pass can also restart the oldest.
+  logic restart;
+
+  assign restart = !(|held_q) || (|(oldest & pick_vec)) ||
+                   (move && (order_next[last_slot_q] == '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_gap_q  <= '0;
@@ -624,6 +789,7 @@ module opd_rd_queue_harness
       idle_q       <= '0;
       stay_q       <= '0;
       settled_q    <= '0;
+      budget_q     <= '{default: '0};
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         if (ready_i.rd[b] && (ready_i.act[b] || ready_i.pre[b])) begin
@@ -642,10 +808,18 @@ module opd_rd_queue_harness
         if (ins_vec[i]) begin
           wait_q[i] <= '0;
         end
+
+        if (ins_vec[i]) begin
+          budget_q[i] <= budget_t'(kept_count);
+        end else if (move && pend_vec[i]) begin
+          budget_q[i] <= budget_t'(order_next[i]) + budget_t'(restart);
+        end else if (passed[i]) begin
+          budget_q[i] <= budget_q[i] + budget_t'(2);
+        end
       end
 
-      // The oldest read, restarted when it leaves
-      if (!(|held_q) || (|(oldest & pick_vec))) begin
+      // The oldest read
+      if (restart) begin
         idle_q    <= '0;
         stay_q    <= '0;
         settled_q <= '0;
@@ -669,6 +843,8 @@ module opd_rd_queue_harness
   logic             merge_fair;
   logic [Depth-1:0] credit_ok;
   logic [Depth-1:0] in_time;
+  logic [Depth-1:0] late_ok;
+  int unsigned      room        [Depth];
 
   always_comb begin
     ready_fair = 1'b1;
@@ -679,10 +855,18 @@ module opd_rd_queue_harness
     for (int i = 0; i < Depth; i++) begin
       merge_fair &= merge_wait_q[i] < gap_t'(MergeWait);
 
+      // Passes still open to late reads, which end once the read is LateAge
+      // cycles old
+      room[i] = (32'(held_ins_q[i].age) + 1 >= LateAge) ? 0 :
+                LateAge - 1 - 32'(held_ins_q[i].age);
+      if (32'(wait_q[i]) < room[i] + 1) begin
+        room[i] = (wait_q[i] == '0) ? 0 : 32'(wait_q[i]) - 1;
+      end
+
       // Each earlier departure of the oldest took less than Credit cycles
-      credit_ok[i] = !held_q[i] || ((order_q[i] <= ins_order_q[i]) &&
-          (int'(ins_order_q[i]) < Depth) && (32'(wait_q[i]) <=
-          (32'(ins_order_q[i]) - 32'(order_q[i])) * Credit + 32'(stay_q)));
+      credit_ok[i] = !held_q[i] || ((order_q[i] <= budget_q[i]) &&
+          (32'(budget_q[i]) < Depth + 2 * room[i]) && (32'(wait_q[i]) <=
+          (32'(budget_q[i]) - 32'(order_q[i])) * Credit + 32'(stay_q)));
       in_time[i] = !held_q[i] || (32'(wait_q[i]) < Bound);
 
       // Class, age, aging and merge wait
@@ -691,14 +875,17 @@ module opd_rd_queue_harness
       if (Urgent) begin
         class_ok[i] = (held_ins_q[i].cls == ClsUrgent) && (u_dut.age_cls_q[i] == AgeClsUrgent);
       end
-      age_ok[i] = (u_dut.age_q[i] == wait_q[i]) && (!pend_vec[i] || (wait_q[i] == '0)) &&
+      age_ok[i] = (age_q[i] == age_sum(held_ins_q[i].age, wait_q[i])) &&
+                  (pend_vec[i] == (wait_q[i] == '0)) &&
                   (u_dut.aged_q[i] == ((wait_q[i] != '0) &&
-                   ((wait_q[i] - 1'b1) >= age_thr_i[age_class(held_ins_q[i].cls)])));
+                   (age_sum(held_ins_q[i].age, wait_q[i] - 1'b1) >=
+                    age_thr_i[age_class(held_ins_q[i].cls)])));
+      late_ok[i] = 32'(held_ins_q[i].age) <= LateAge;
       merge_ok[i] = (merge_wait_q[i] == '0) || (count_t'(merge_wait_q[i]) == wait_q[i] - 1'b1);
       if (!pend_vec[i] && fwd_q[i] && !fwd_ready_q[i]) begin
         merge_ok[i] = count_t'(merge_wait_q[i]) == wait_q[i] - 1'b1;
       end
-      fair_state[i] = !held_q[i] || (class_ok[i] && age_ok[i] && merge_ok[i]);
+      fair_state[i] = !held_q[i] || (class_ok[i] && age_ok[i] && merge_ok[i] && late_ok[i]);
     end
   end
 
@@ -739,6 +926,8 @@ module opd_rd_queue_harness
   logic fwd_legal;
   logic hit_legal;
   logic ins_legal;
+  logic late_legal;
+  logic line_order_ok;
   logic fair_config;
 
   always_comb begin
@@ -760,9 +949,48 @@ module opd_rd_queue_harness
 
   assign fwd_legal = !cam_fwd_i || (pend_valid_o && (pend_cls_o != ClsScrub));
   assign hit_legal = ins_hit_i == row_hit_next(ins_i.daddr, ins_hit_fill_i, pick_i);
-  // Port lends and ages from the AR handshake are outside these proofs
-  assign ins_legal = (ins_i.cls inside {ClsNormal, ClsUrgent, ClsScrub}) && (ins_i.age == '0) &&
+  // Port lends are outside these proofs. The age of a line is the age of its
+  // AR, and any age can be reached, so ins_i.age is free here.
+  assign ins_legal = (ins_i.cls inside {ClsNormal, ClsUrgent, ClsScrub}) &&
                      (!ins_valid_i || (free_o != '0));
+
+  // The starvation bound needs two limits on late lines. Every AR is stamped
+  // when the port accepts it, and each of its lines reaches the queue at most
+  // LateAge cycles after that stamp, so a held read can be passed only in its
+  // first LateAge cycles, by at most LatePasses lines. A line is also never
+  // older than a held read of its own line, so a read never sits ahead of the
+  // read of its line that it waits for. Without the second limit, the oldest
+  // read can wait for a younger read of its line that the pick rule below
+  // never forces out, and this environment has no bound.
+  always_comb begin
+    late_legal = !ins_valid_i || (32'(ins_i.age) <= LateAge);
+    for (int i = 0; i < Depth; i++) begin
+      if (ins_valid_i && kept[i] && same_line(held_ins_q[i].daddr, ins_i.daddr) &&
+          (ins_i.age > age_q[i])) begin
+        late_legal = 1'b0;
+      end
+    end
+  end
+
+  // Reads of one line keep their write order, and the pending read is younger
+  // than every held read of its line
+  always_comb begin
+    line_order_ok = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = 0; j < Depth; j++) begin
+        if ((j != i) && held_q[i] && held_q[j] &&
+            same_line(held_ins_q[j].daddr, held_ins_q[i].daddr)) begin
+          if (!pend_vec[i] && !pend_vec[j] && (written_q[j] < written_q[i])) begin
+            line_order_ok &= order_q[j] < order_q[i];
+          end
+          if (pend_vec[i]) begin
+            line_order_ok &= age_q[j] > age_q[i];
+          end
+        end
+      end
+    end
+  end
+
   assign fair_config = ((ins_i.cls == ClsUrgent) == Urgent) &&
                        (age_thr_i[AgeClsRead] <= AgeW'(ThrMax)) &&
                        (age_thr_i[AgeClsScrub] <= AgeW'(ThrMax)) &&
@@ -795,6 +1023,7 @@ module opd_rd_queue_harness
         assume (ready_fair);
         assume (merge_fair);
         assume (age_thr_i == age_thr_q);
+        assume (late_legal);
         if (Passes != 0) begin
           assume (pass_fair);
         end
@@ -827,6 +1056,12 @@ module opd_rd_queue_harness
   assert property (@(posedge clk_i) !rst_ni || fwd_pick_ready);
   a_cands_ordered :
   assert property (@(posedge clk_i) !rst_ni || cands_ok);
+  a_cands_by_age :
+  assert property (@(posedge clk_i) !rst_ni || cands_by_age);
+  a_pick_by_age :
+  assert property (@(posedge clk_i) !rst_ni || pick_by_age);
+  a_age_order :
+  assert property (@(posedge clk_i) !rst_ni || age_order_ok);
   a_hit_summary :
   assert property (@(posedge clk_i) !rst_ni || hit_summary_ok);
 
@@ -843,11 +1078,15 @@ module opd_rd_queue_harness
   assert property (@(posedge clk_i) !rst_ni || entry_state_ok);
   a_pend :
   assert property (@(posedge clk_i) !rst_ni || pend_ok);
+  a_age :
+  assert property (@(posedge clk_i) !rst_ni || age_match);
 
   // No starvation
   if (Fair) begin : g_fair
     a_fair_state :
     assert property (@(posedge clk_i) !rst_ni || (&fair_state));
+    a_line_order :
+    assert property (@(posedge clk_i) !rst_ni || line_order_ok);
     // Every read of the fair environment has one class, so none is lent later
     a_no_rar_lend :
     assert property (@(posedge clk_i) !rst_ni || !u_dut.rar_lend_q);
@@ -884,6 +1123,10 @@ module opd_rd_queue_harness
   cover property (@(posedge clk_i) rst_ni && overtaken);
   c_aged_hit :
   cover property (@(posedge clk_i) rst_ni && aged_hit);
+  c_late_pass :
+  cover property (@(posedge clk_i) rst_ni && (|passed));
+  c_late_first :
+  cover property (@(posedge clk_i) rst_ni && late_first);
   if (Fair && (Passes != 0)) begin : g_bound_cover
     c_passed_over :
     cover property (@(posedge clk_i) rst_ni && (|(oldest & pick_vec)) && (pass_q >= pass_t'(2)));
@@ -927,6 +1170,12 @@ module opd_rd_queue_harness
     (ctl_i.op == QopFwd) |-> fwd_pick_ready);
   a_cands_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cands_ok);
+  a_cands_by_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cands_by_age);
+  a_pick_by_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_by_age);
+  a_age_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_order_ok);
   a_hit_summary :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_summary_ok);
 
@@ -938,6 +1187,8 @@ module opd_rd_queue_harness
   assert property (@(posedge clk_i) disable iff (!rst_ni) entry_state_ok);
   a_pend :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pend_ok);
+  a_age :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_match);
 
   if (Fair) begin : g_fair
     a_env_fair_config :
@@ -948,9 +1199,13 @@ module opd_rd_queue_harness
     assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fair);
     a_env_thr_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(age_thr_i));
+    a_env_late_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) late_legal);
 
     a_fair_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni) &fair_state);
+    a_line_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) line_order_ok);
     a_oldest_counts :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (|held_q) |-> oldest_counts);
     a_oldest_young :
@@ -987,6 +1242,10 @@ module opd_rd_queue_harness
   cover property (@(posedge clk_i) disable iff (!rst_ni) overtaken);
   c_aged_hit :
   cover property (@(posedge clk_i) disable iff (!rst_ni) aged_hit);
+  c_late_pass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |passed);
+  c_late_first :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) late_first);
   if (Fair && (Passes != 0)) begin : g_bound_cover
     c_passed_over :
     cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,6 +17,7 @@ module opd_rd_queue_tb
   localparam int unsigned ThrMax = 3;
   localparam int unsigned ReadyGap = 3;
   localparam int unsigned MergeWait = 3;
+  localparam int unsigned LateAge = 8;
   localparam int unsigned NumCand = NumGroups + 1;
 
   logic                       clk_i = 1'b0;
@@ -51,7 +52,8 @@ module opd_rd_queue_tb
     .ReadyGap (ReadyGap),
     .MergeWait(MergeWait),
     .Passes   (Passes),
-    .Urgent   (Urgent)
+    .Urgent   (Urgent),
+    .LateAge  (LateAge)
   ) u_harness (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -109,7 +111,14 @@ module opd_rd_queue_tb
   int unsigned read_picks;
   int unsigned fwd_picks;
   int unsigned fresh_picks;
+  int unsigned late_passes;
   int unsigned longest_wait;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (|u_harness.passed)) begin
+      late_passes++;
+    end
+  end
 
   task automatic drive();
     logic                   cancel;
@@ -118,6 +127,7 @@ module opd_rd_queue_tb
     opd_qcand_t             chosen;
     logic       [QIdxW-1:0] oldest;
     logic                   serve;
+    logic                   picked_now;
 
     // Readiness
     ready_i = '0;
@@ -198,6 +208,7 @@ module opd_rd_queue_tb
       ctl_i.op     = chance(50) ? QopRmw : QopWrite;
       ctl_i.rq_idx = QIdxW'($urandom);
     end
+    picked_now = (ctl_i.op == QopRead) || (ctl_i.op == QopFwd);
 
     // Bank commands. The fair scheduler never closes the row of the oldest
     // read for another read.
@@ -259,6 +270,20 @@ module opd_rd_queue_tb
     end else begin
       ins_i.cls = ClsNormal;
     end
+    ins_i.age = AgeW'($urandom % (LateAge + 1));
+    if (!Fair && chance(5)) begin
+      ins_i.age = chance(50) ? '1 : AgeW'($urandom);
+    end
+    // The fair scheduler writes no line older than a held read of its line
+    if (Fair) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (u_harness.held_q[i] && !(picked_now && (ctl_i.rq_idx == QIdxW'(i))) &&
+            same_line(u_harness.held_ins_q[i].daddr, ins_i.daddr) &&
+            (ins_i.age > u_harness.age_q[i])) begin
+          ins_i.age = u_harness.age_q[i];
+        end
+      end
+    end
     ins_hit_fill_i = chance(50);
     ins_hit_i = row_hit_next(ins_i.daddr, ins_hit_fill_i, pick_i);
     if (ins_valid_i) begin
@@ -313,9 +338,9 @@ module opd_rd_queue_tb
       @(negedge clk_i);
     end
 
-    $display("inserted %0d, read picks %0d (fresh %0d), forward picks %0d, longest wait %0d",
-             inserted, read_picks, fresh_picks, fwd_picks, longest_wait);
-    if ((read_picks == 0) || (fwd_picks == 0) || (fresh_picks == 0)) begin
+    $display("inserted %0d, reads %0d (fresh %0d), forwards %0d, late passes %0d, longest wait %0d",
+             inserted, read_picks, fresh_picks, fwd_picks, late_passes, longest_wait);
+    if ((read_picks == 0) || (fwd_picks == 0) || (fresh_picks == 0) || (late_passes == 0)) begin
       $display("FAIL rd_queue: stimulus did not reach every pick kind");
     end else begin
       $display("PASS rd_queue");
