@@ -2962,7 +2962,11 @@ age of its burst, its rank in burst-age order and in write order, its
 forward state and its same-line dependency. A read is written as the
 youngest in both orders. At the end of its CAM cycle it moves ahead of every
 held read whose burst age is smaller, and reads of equal age keep their
-write order. The same-line dependency follows the write order. From the
+write order. The same-line dependency follows the write order. When the
+read is not forwarded and waits for the newest DRAM read of its line, and
+that read has a smaller burst age, that read is its heir. The heir takes
+the burst age of the read and moves with it to the place just ahead of
+it. From the
 reference the harness predicts the CAS, miss and forward candidate of every
 group one cycle ahead. The prediction takes the eligible read with the
 highest key and the oldest burst of equal keys, drops the read picked in
@@ -2995,8 +2999,9 @@ are assumptions in the proofs and assertions on the stimulus in simulation.
    * - A line is written at most 8 cycles after its AR (``LateAge``), so its
        age is at most 8
      - ``present``, ``live``, ``urgent``, ``cover``
-   * - A line is never older than a held read of the same line that is not
-       picked in that cycle
+   * - In the CAM cycle of a read that is not forwarded, every held DRAM read
+       of its line that is not picked in that cycle, the one it waits for
+       aside, has a burst age at least that of the read
      - ``present``, ``live``, ``urgent``, ``cover``
    * - ``ins_hit_i`` is ``row_hit_next`` of ``ins_hit_fill_i`` and the pick
        of the cycle, as in ``opd_cmd_queue``
@@ -3039,11 +3044,16 @@ queue and are checked by the assertion ``a_rq_reserve`` of
 The age of a line is the age of its AR, so a line can be written older than
 reads already held and pass them. The two rules on late lines bound these
 passes. A read can only be passed while it is younger than 8 cycles, so it
-is passed at most 7 times. A line that is older than a held read of its own
-line would move ahead of that read and still wait for it, and the oldest
-read would then wait for a younger read that the pick rule never forces
-out. Such a line is excluded from the fair tasks, so no bound is proven for
-it. The task ``prove`` places no limit on ages.
+is passed at most 7 times. A line that is older than the read of its line
+that it waits for is allowed, because that read is its heir and moves with
+it. The heir moves one level only, and the reads that the heir waits for
+keep their place. A line that is older than one of those would move ahead
+of it together with its heir, and the oldest read would then wait for a
+younger read that the pick rule never forces out. A bounded search of 12
+cycles without the second rule reaches such an oldest read after 6 cycles,
+with three reads of one line. Lines of that kind are excluded from the fair
+tasks, so no bound is proven for them. The task ``prove`` places no limit on
+ages.
 
 13.2 Properties
 ---------------
@@ -3109,7 +3119,7 @@ the design state to the reference and make the properties inductive.
      - The oldest read is presented at least once in every 8 cycles
      - ``present``, ``live``, ``urgent``
    * - ``a_picked_in_time``
-     - Every read is picked within 576 cycles of its write
+     - Every read is picked within 800 cycles of its write
      - ``live``, ``urgent``
 
 13.3 Bounds
@@ -3120,14 +3130,15 @@ larger of the aging threshold and the merge wait. From then on it wins its
 group in every cycle in which its bank is ready, so it goes unpresented for
 less than 3 + 3 + 2 = 8 cycles. Under the pick rule it leaves within
 4 × 8 = 32 cycles of becoming the oldest. A read has at most three older
-reads at its move. Each of the at most 7 late lines that pass it adds one
-read ahead of it and can also restart the oldest read, which costs a second
-32 cycles, so it is picked within (4 + 2 × 7) × 32 = 576 cycles. The same
-argument holds in the task ``urgent``, where every read carries the urgent
-key. These bounds are proven but not shown to be tight. The cover task
-reaches an oldest read unpresented for 3 cycles, a pick 6 cycles after the
-write, and a late line that passes a read of its group with the same key
-and is picked first.
+reads at its move. Each of the at most 7 late lines that pass it adds the
+line and its heir ahead of it and can also restart the oldest read, three
+departures of the oldest of up to 32 cycles each, so it is picked within
+(4 + 3 × 7) × 32 = 800 cycles. The same argument holds in the task ``urgent``, where every read
+carries the urgent key. These bounds are proven but not shown to be tight.
+The cover task reaches an oldest read unpresented for 3 cycles, a pick 6
+cycles after the write, a late line that passes a read of its group with
+the same key and is picked first, and a late line whose heir moves with it
+past another read.
 
 13.4 Running the proofs
 -----------------------
@@ -3136,7 +3147,8 @@ and is picked first.
 ``formal/rd_queue/rd_queue.sby`` from the repository root, two solver
 processes at a time, and exits non-zero on a failed or undecided task. Tasks
 can be named after the folder. The tasks and their last results are listed
-below. The whole run took 192 s on the shared machine.
+in the table below, with the time of each task. The whole run took 276 s on
+the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -3148,23 +3160,23 @@ below. The whole run took 192 s on the shared machine.
    * - ``prove``
      - Legal scheduler
      - k-induction, depth 2
-     - Pass, unbounded
+     - Pass, unbounded (102 s)
    * - ``present``
      - Fair, no pick rule
      - k-induction, depth 2
-     - Pass, unbounded
+     - Pass, unbounded (117 s)
    * - ``live``
      - Fair with the pick rule
      - k-induction, depth 2
-     - Pass, unbounded
+     - Pass, unbounded (210 s)
    * - ``urgent``
      - Fair with the pick rule, urgent reads only
      - k-induction, depth 2
-     - Pass, unbounded (130 s)
+     - Pass, unbounded (223 s)
    * - ``cover``
      - Fair with the pick rule
      - Cover search, bounded at 10 cycles
-     - All 11 covers reached by cycle 9
+     - All 12 covers reached by cycle 9 (276 s)
 
 Each defect below was planted in a copy of the design and reported by a
 bounded search of 6 to 16 cycles. The last row was run on the task
@@ -3208,6 +3220,14 @@ bounded search of 6 to 16 cycles. The last row was run on the task
      - ``a_matrix``, ``a_cands_ordered``
    * - A read is written with age zero instead of ``ins_i.age``
      - ``a_age``, ``a_matrix``, ``a_age_order``, ``a_cands_by_age``
+   * - No read is made an heir
+     - ``a_age``, ``a_matrix``, ``a_age_order``, ``a_cands_by_age``
+   * - The heir moves but keeps its own age
+     - ``a_age``, ``a_matrix``, ``a_age_order``, ``a_cands_by_age``
+   * - The heir takes the age but is not moved
+     - ``a_matrix``, ``a_age_order``, ``a_cands_ordered``, ``a_cands_by_age``
+   * - A read that is forwarded still makes an heir
+     - ``a_age``, ``a_matrix``, ``a_age_order``, ``a_cands_by_age``
 
 13.5 Simulation
 ---------------
@@ -3217,13 +3237,16 @@ scheduler ``opd_rd_queue_tb`` in Verilator, where every property is a
 concurrent assertion. The four builds are a queue of four entries, a queue
 of 64 entries, a queue of four entries with a fair scheduler that passes
 the oldest read over as often as the rules allow, and the same with urgent
-reads only. A line is written with a random age of at most 8 cycles. Without
-the fair scheduler, one line in 20 carries a saturated or random 16-bit age
-instead, and the fair scheduler lowers the age of a line to that of every
-held read of its line. Each build runs 20000 cycles (``CYCLES``) with seeds
-1 to 3 and fails unless read, fresh and forward picks and passes by late
-lines all occurred. The results below are from one run of the script, in
-which all 12 runs passed.
+reads only. A line is written with a random age of at most 8 cycles, and one
+line in four takes the address of a held read, so that reads of one line
+form chains. Without the fair scheduler, one line in 20 carries a saturated
+or random 16-bit age instead. The fair scheduler lowers the age of a line to
+that of every held read of its line except the read that it will wait for,
+which is the pending read when that is of the line and the newest DRAM read
+of the line otherwise. Each build runs 20000 cycles (``CYCLES``) with seeds
+1 to 3 and fails unless read, fresh and forward picks, passes by late lines
+and an heir that moves ahead of a read all occurred. The results below are
+from one run of the script, in which all 12 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -3233,26 +3256,29 @@ which all 12 runs passed.
      - Longest wait from write to pick
    * - Four entries
      - Pass, 3 seeds
-     - 133 cycles
+     - 117 cycles
    * - 64 entries
      - Pass, 3 seeds
-     - 753 cycles
+     - 713 cycles
    * - Four entries, fair scheduler
      - Pass, 3 seeds
      - 17 cycles
    * - Four entries, fair scheduler, urgent reads only
      - Pass, 3 seeds
-     - 19 cycles
+     - 16 cycles
 
 13.6 Age matrix
 ---------------
 
 ``formal/age_matrix/run.sh <work folder>`` proves ``opd_age_matrix`` on six
-entries with free inputs, the only rule being that the move never names the
-entry written in the same cycle. The harness ``opd_age_matrix_harness``
-checks the properties below. The task ``prove`` is a k-induction of depth 2
-and passed in 1 s, and the task ``cover`` reaches a move in the cycle of a
-write.
+entries with free inputs, the only rule being that the move vector
+(``fix_i``) never marks the entry written in the same cycle. Any number of
+entries can be marked. The harness ``opd_age_matrix_harness`` checks the
+properties below. The task ``prove`` is a k-induction of depth 2 and passed
+in 1 s. The task ``cover`` reaches a move in the cycle of a write, and a move
+of two marked entries or more in the cycle of a write that places them
+ahead of another entry. With the order among marked entries not kept in a
+planted defect, ``a_fix_among`` fails in a bounded search of 5 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -3267,10 +3293,12 @@ write.
    * - ``a_ins_youngest``
      - A written entry is younger than every other entry
    * - ``a_fix_order``
-     - A moved entry is younger than exactly the entries it was not older
-       than, the entry written in the same cycle aside
+     - A marked entry is younger than exactly the unmarked entries it was
+       not older than, the entry written in the same cycle aside
+   * - ``a_fix_among``
+     - Pairs of marked entries keep their order
    * - ``a_order_kept``
-     - Pairs without a written or moved entry keep their order
+     - Pairs without a written or marked entry keep their order
 
 14. Feature tests
 =================

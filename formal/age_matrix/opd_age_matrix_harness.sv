@@ -12,8 +12,7 @@ module opd_age_matrix_harness #(
   input logic             ins_valid_i,
   input logic [ IdxW-1:0] ins_idx_i,
   input logic [SlotW-1:0] ins_slot_i,
-  input logic             fix_valid_i,
-  input logic [ IdxW-1:0] fix_idx_i,
+  input logic [Depth-1:0] fix_i,
   input logic [Depth-1:0] fix_older_i,
   input logic [SlotW-1:0] slot_i     [Depth]
 );
@@ -34,8 +33,7 @@ module opd_age_matrix_harness #(
     .ins_valid_i    (ins_valid_i),
     .ins_idx_i      (ins_idx_i),
     .ins_slot_i     (ins_slot_i),
-    .fix_valid_i    (fix_valid_i),
-    .fix_idx_i      (fix_idx_i),
+    .fix_i          (fix_i),
     .fix_older_i    (fix_older_i),
     .slot_i         (slot_i),
     .older_o        (older),
@@ -49,27 +47,23 @@ module opd_age_matrix_harness #(
   logic             live_q;
   logic             ins_q;
   logic [ IdxW-1:0] ins_idx_q;
-  logic             fix_q;
-  logic [ IdxW-1:0] fix_idx_q;
+  logic [Depth-1:0] fix_q;
   logic [Depth-1:0] fix_older_q;
   logic [Depth-1:0] older_q    [Depth];
   logic [Depth-1:0] ins_vec_q;
-  logic [Depth-1:0] fix_vec_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q      <= 1'b0;
       ins_q       <= 1'b0;
       ins_idx_q   <= '0;
-      fix_q       <= 1'b0;
-      fix_idx_q   <= '0;
+      fix_q       <= '0;
       fix_older_q <= '0;
     end else begin
       live_q      <= 1'b1;
       ins_q       <= ins_valid_i && (int'(ins_idx_i) < Depth);
       ins_idx_q   <= ins_idx_i;
-      fix_q       <= fix_valid_i && (int'(fix_idx_i) < Depth);
-      fix_idx_q   <= fix_idx_i;
+      fix_q       <= fix_i;
       fix_older_q <= fix_older_i;
     end
   end
@@ -80,18 +74,18 @@ module opd_age_matrix_harness #(
   end
 
   assign ins_vec_q = ins_q ? (Depth'(1) << ins_idx_q) : '0;
-  assign fix_vec_q = fix_q ? (Depth'(1) << fix_idx_q) : '0;
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
   // Every pair is ordered one way, a written entry is behind every other, a
-  // moved entry is behind exactly the entries it was not older than, and
-  // other pairs keep their order
+  // moved entry is behind exactly the unmoved entries it was not older than,
+  // and pairs of moved entries or of unmoved entries keep their order
   logic pairs_ok;
   logic ins_ok;
   logic fix_ok;
+  logic among_ok;
   logic kept_ok;
   logic slot_ok;
 
@@ -99,6 +93,7 @@ module opd_age_matrix_harness #(
     pairs_ok = 1'b1;
     ins_ok   = 1'b1;
     fix_ok   = 1'b1;
+    among_ok = 1'b1;
     kept_ok  = 1'b1;
     slot_ok  = 1'b1;
     for (int i = 0; i < Depth; i++) begin
@@ -109,12 +104,29 @@ module opd_age_matrix_harness #(
           slot_ok  &= in_slot[i][j] == (older[i][j] && (slot_i[i] == slot_i[j]));
           if (ins_vec_q[i]) begin
             ins_ok &= older[i][j];
-          end else if (fix_vec_q[i] && !ins_vec_q[j]) begin
-            fix_ok &= older[i][j] == !fix_older_q[j];
-          end else if (!ins_vec_q[j] && !fix_vec_q[j]) begin
-            kept_ok &= older[i][j] == older_q[i][j];
+          end else if (!ins_vec_q[j]) begin
+            if (fix_q[i] && fix_q[j]) begin
+              among_ok &= older[i][j] == older_q[i][j];
+            end else if (fix_q[i]) begin
+              fix_ok &= older[i][j] == !fix_older_q[j];
+            end else if (!fix_q[j]) begin
+              kept_ok &= older[i][j] == older_q[i][j];
+            end
           end
         end
+      end
+    end
+  end
+
+  // A move of two entries or more, in the cycle of a write, that places a
+  // marked entry ahead of another entry
+  logic many_moved;
+
+  always_comb begin
+    many_moved = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      for (int j = i + 1; j < Depth; j++) begin
+        many_moved |= fix_q[i] && fix_q[j];
       end
     end
   end
@@ -126,13 +138,13 @@ module opd_age_matrix_harness #(
     started_q <= 1'b1;
   end
 
-  // The move names an entry other than the one being written
+  // The move names no entry being written
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
     end
     if (rst_ni) begin
-      assume (!(fix_valid_i && ins_valid_i && (fix_idx_i == ins_idx_i)));
+      assume (!(ins_valid_i && (int'(ins_idx_i) < Depth) && fix_i[ins_idx_i]));
     end
   end
 
@@ -144,11 +156,16 @@ module opd_age_matrix_harness #(
   assert property (@(posedge clk_i) !rst_ni || !live_q || ins_ok);
   a_fix_order :
   assert property (@(posedge clk_i) !rst_ni || !live_q || fix_ok);
+  a_fix_among :
+  assert property (@(posedge clk_i) !rst_ni || !live_q || among_ok);
   a_order_kept :
   assert property (@(posedge clk_i) !rst_ni || !live_q || kept_ok);
 
   c_move_ahead :
-  cover property (@(posedge clk_i) rst_ni && fix_q && ins_q && (fix_older_q != '0));
+  cover property (@(posedge clk_i) rst_ni && (fix_q != '0) && ins_q && (fix_older_q != '0));
+  c_move_many :
+  cover property (@(posedge clk_i) rst_ni && live_q && many_moved && ins_q &&
+                  ((fix_older_q & ~fix_q & ~ins_vec_q) != '0));
 `endif
 
 endmodule

@@ -57,9 +57,11 @@ module opd_rd_queue_harness
   localparam int unsigned IdleBound = ReadyGap + Settle + 2;
   localparam int unsigned Credit = IdleBound * Passes;
   // A read is passed by a late line at most LatePasses times, and each pass
-  // can cost two departures of the oldest read
+  // can cost three departures of the oldest read, for the late line, its
+  // heir and a restart of the oldest
   localparam int unsigned LatePasses = (LateAge > 1) ? LateAge - 1 : 0;
-  localparam int unsigned Bound = (Depth + 2 * LatePasses) * Credit;
+  localparam int unsigned PassCost = 3;
+  localparam int unsigned Bound = (Depth + PassCost * LatePasses) * Credit;
   // Counters are as wide as the design age
   localparam int unsigned CountW = AgeW;
   localparam logic [CountW-1:0] CountMax = '1;
@@ -182,7 +184,8 @@ module opd_rd_queue_harness
   // order_q ranks the reads by the age of their burst and written_q by their
   // write. The read written in the previous cycle is the youngest in both
   // until the end of its CAM cycle, when it moves ahead of every read whose
-  // burst is younger.
+  // burst is younger. If it then waits for a read of its line with a younger
+  // burst, that read takes its age and moves with it, just ahead of it.
   logic        [Depth-1:0] held_q;
   opd_rq_ins_t             held_ins_q  [Depth];
   logic        [ AgeW-1:0] age_q       [Depth];
@@ -213,24 +216,38 @@ module opd_rd_queue_harness
   assign pend_vec = last_valid_q ? (Depth'(1) << last_slot_q) : '0;
   assign dram     = held_q & ~pend_vec & ~fwd_q;
 
-  // Move of the pending read
+  // Same-line state, set below
+  logic       [Depth-1:0] blocked;
+  logic       [Depth-1:0] newest;
+  logic       [QIdxW-1:0] pred      [Depth];
+
+  // Move of the pending read and of its heir
   logic                   move;
+  logic                   heir_move;
+  logic       [QIdxW-1:0] heir_slot;
+  logic       [Depth-1:0] heir_vec;
+  logic       [Depth-1:0] marked;
   logic       [Depth-1:0] passed;
   logic       [QIdxW-1:0] order_next[Depth];
 
-  assign move = last_valid_q && kept[last_slot_q];
+  assign move      = last_valid_q && kept[last_slot_q];
+  assign heir_slot = pred[last_slot_q];
+  assign heir_move = move && !cam_fwd_i && blocked[last_slot_q] && kept[heir_slot] &&
+                     (age_q[heir_slot] < age_q[last_slot_q]);
+  assign heir_vec  = heir_move ? (Depth'(1) << heir_slot) : '0;
+  assign marked    = move ? (pend_vec | heir_vec) : '0;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
-      passed[i] = move && kept[i] && !pend_vec[i] && (age_q[i] < age_q[last_slot_q]);
+      passed[i] = move && kept[i] && !marked[i] && (age_q[i] < age_q[last_slot_q]);
     end
     for (int i = 0; i < Depth; i++) begin
       order_next[i] = '0;
       for (int k = 0; k < Depth; k++) begin
         if ((k != i) && kept[k]) begin
-          if (move && pend_vec[k]) begin
+          if (marked[k] && !marked[i]) begin
             order_next[i] += QIdxW'(passed[i]);
-          end else if (move && pend_vec[i]) begin
+          end else if (marked[i] && !marked[k]) begin
             order_next[i] += QIdxW'(!passed[k]);
           end else begin
             order_next[i] += QIdxW'(order_q[k] < order_q[i]);
@@ -264,6 +281,9 @@ module opd_rd_queue_harness
         end
         age_q[i] <= held_q[i] ? age_sum(age_q[i], count_t'(1)) : '0;
       end
+      if (heir_move) begin
+        age_q[heir_slot] <= age_sum(age_q[last_slot_q], count_t'(1));
+      end
       held_q <= kept | ins_vec;
 
       // Forward decision one cycle after the write
@@ -292,9 +312,6 @@ module opd_rd_queue_harness
 
   // An entry is blocked by any DRAM-bound read of its line written before it,
   // and pred is the last written of those.
-  logic [Depth-1:0] blocked;
-  logic [Depth-1:0] newest;
-  logic [QIdxW-1:0] pred   [Depth];
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -612,6 +629,7 @@ module opd_rd_queue_harness
   logic             dependent_pick;
   logic             fresh_pick;
   logic             late_first;
+  logic             heir_jump;
 
   // moved_ahead_q[i] holds the reads that i passed in its move
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,6 +657,14 @@ module opd_rd_queue_harness
           (cas_key[j] == cas_key[ctl_i.rq_idx])) begin
         late_first = 1'b1;
       end
+    end
+  end
+
+  // An heir moves ahead of a read that it was behind
+  always_comb begin
+    heir_jump = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      heir_jump |= heir_move && passed[i] && (order_q[i] < order_q[heir_slot]);
     end
   end
 
@@ -751,6 +777,9 @@ module opd_rd_queue_harness
   count_t                settled_q;
   pass_t                 pass_q;
   budget_t               budget_q    [Depth];
+  logic   [    AgeW-1:0] base_q      [Depth];
+  logic   [   Depth-1:0] heir_q;
+  logic   [   Depth-1:0] aged_ref_q;
 
   logic   [   Depth-1:0] oldest;
   logic   [   QIdxW-1:0] oldest_idx;
@@ -771,14 +800,16 @@ module opd_rd_queue_harness
   // The oldest read is settled once it is aged and eligible, and stays so
   assign settled = |(oldest & u_dut.aged_q & (cas_elig | miss_elig | fwd_elig));
 
-  // The oldest read is restarted when it leaves or a late read moves ahead of
-  // it. budget_q counts the departures of the oldest that a read may wait
-  // for, one per read ahead of it at its move and two per late read that
-  // passes it, because a pass can also restart the oldest.
+  // The oldest read is restarted when it leaves or a late read or its heir
+  // moves ahead of it. budget_q counts the departures of the oldest that a
+  // read may wait for, one per read ahead of it at its move, and per pass
+  // one for each read that moves ahead of it and one because the pass can
+  // also restart the oldest.
   logic restart;
 
   assign restart = !(|held_q) || (|(oldest & pick_vec)) ||
-                   (move && (order_next[last_slot_q] == '0));
+                   (move && (order_next[last_slot_q] == '0)) ||
+                   (heir_move && (order_next[heir_slot] == '0) && !oldest[heir_slot]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -790,6 +821,9 @@ module opd_rd_queue_harness
       stay_q       <= '0;
       settled_q    <= '0;
       budget_q     <= '{default: '0};
+      base_q       <= '{default: '0};
+      heir_q       <= '0;
+      aged_ref_q   <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         if (ready_i.rd[b] && (ready_i.act[b] || ready_i.pre[b])) begin
@@ -814,9 +848,21 @@ module opd_rd_queue_harness
         end else if (move && pend_vec[i]) begin
           budget_q[i] <= budget_t'(order_next[i]) + budget_t'(restart);
         end else if (passed[i]) begin
-          budget_q[i] <= budget_q[i] + budget_t'(2);
+          budget_q[i] <= budget_q[i] + budget_t'(2) +
+                         budget_t'(heir_move && (order_q[heir_slot] > order_q[i]));
         end
+
+        // The age of a line at its write, or the age that gives the age of
+        // an heir after its wait. The aging flag lags the age by a cycle.
+        if (ins_vec[i]) begin
+          base_q[i] <= ins_i.age;
+        end else if (heir_vec[i]) begin
+          base_q[i] <= age_q[last_slot_q] - wait_q[i];
+        end
+        aged_ref_q[i] <= !ins_vec[i] && held_q[i] &&
+                         (age_q[i] >= age_thr_i[age_class(held_ins_q[i].cls)]);
       end
+      heir_q <= heir_vec;
 
       // The oldest read
       if (restart) begin
@@ -857,15 +903,14 @@ module opd_rd_queue_harness
 
       // Passes still open to late reads, which end once the read is LateAge
       // cycles old
-      room[i] = (32'(held_ins_q[i].age) + 1 >= LateAge) ? 0 :
-                LateAge - 1 - 32'(held_ins_q[i].age);
+      room[i] = (32'(base_q[i]) + 1 >= LateAge) ? 0 : LateAge - 1 - 32'(base_q[i]);
       if (32'(wait_q[i]) < room[i] + 1) begin
         room[i] = (wait_q[i] == '0) ? 0 : 32'(wait_q[i]) - 1;
       end
 
       // Each earlier departure of the oldest took less than Credit cycles
       credit_ok[i] = !held_q[i] || ((order_q[i] <= budget_q[i]) &&
-          (32'(budget_q[i]) < Depth + 2 * room[i]) && (32'(wait_q[i]) <=
+          (32'(budget_q[i]) < Depth + PassCost * room[i]) && (32'(wait_q[i]) <=
           (32'(budget_q[i]) - 32'(order_q[i])) * Credit + 32'(stay_q)));
       in_time[i] = !held_q[i] || (32'(wait_q[i]) < Bound);
 
@@ -875,12 +920,15 @@ module opd_rd_queue_harness
       if (Urgent) begin
         class_ok[i] = (held_ins_q[i].cls == ClsUrgent) && (u_dut.age_cls_q[i] == AgeClsUrgent);
       end
-      age_ok[i] = (age_q[i] == age_sum(held_ins_q[i].age, wait_q[i])) &&
-                  (pend_vec[i] == (wait_q[i] == '0)) &&
-                  (u_dut.aged_q[i] == ((wait_q[i] != '0) &&
-                   (age_sum(held_ins_q[i].age, wait_q[i] - 1'b1) >=
-                    age_thr_i[age_class(held_ins_q[i].cls)])));
-      late_ok[i] = 32'(held_ins_q[i].age) <= LateAge;
+      age_ok[i] = (age_q[i] == age_sum(base_q[i], wait_q[i])) &&
+                  (pend_vec[i] == (wait_q[i] == '0)) && (u_dut.aged_q[i] == aged_ref_q[i]) &&
+                  (heir_q[i] || (u_dut.aged_q[i] == ((wait_q[i] != '0) &&
+                   (age_sum(base_q[i], wait_q[i] - 1'b1) >=
+                    age_thr_i[age_class(held_ins_q[i].cls)]))));
+      if (pend_vec[i]) begin
+        age_ok[i] &= base_q[i] == held_ins_q[i].age;
+      end
+      late_ok[i] = 32'(base_q[i]) <= LateAge;
       merge_ok[i] = (merge_wait_q[i] == '0) || (count_t'(merge_wait_q[i]) == wait_q[i] - 1'b1);
       if (!pend_vec[i] && fwd_q[i] && !fwd_ready_q[i]) begin
         merge_ok[i] = count_t'(merge_wait_q[i]) == wait_q[i] - 1'b1;
@@ -957,35 +1005,31 @@ module opd_rd_queue_harness
   // The starvation bound needs two limits on late lines. Every AR is stamped
   // when the port accepts it, and each of its lines reaches the queue at most
   // LateAge cycles after that stamp, so a held read can be passed only in its
-  // first LateAge cycles, by at most LatePasses lines. A line is also never
-  // older than a held read of its own line, so a read never sits ahead of the
-  // read of its line that it waits for. Without the second limit, the oldest
-  // read can wait for a younger read of its line that the pick rule below
-  // never forces out, and this environment has no bound.
+  // first LateAge cycles, by at most LatePasses lines. In the CAM cycle of a
+  // read that is not forwarded, every held DRAM read of its line other than
+  // the one it waits for also has a burst at least as old. The heir moves
+  // with the read, but the reads that the heir waits for do not, so without
+  // the second limit the oldest read can wait for a younger read of its line
+  // that the pick rule below never forces out.
   always_comb begin
     late_legal = !ins_valid_i || (32'(ins_i.age) <= LateAge);
-    for (int i = 0; i < Depth; i++) begin
-      if (ins_valid_i && kept[i] && same_line(held_ins_q[i].daddr, ins_i.daddr) &&
-          (ins_i.age > age_q[i])) begin
+    for (int j = 0; j < Depth; j++) begin
+      if (move && !cam_fwd_i && kept[j] && dram[j] && (QIdxW'(j) != heir_slot) &&
+          same_line(held_ins_q[j].daddr, held_ins_q[last_slot_q].daddr) &&
+          (age_q[j] < age_q[last_slot_q])) begin
         late_legal = 1'b0;
       end
     end
   end
 
-  // Reads of one line keep their write order, and the pending read is younger
-  // than every held read of its line
+  // DRAM reads of one line keep their write order
   always_comb begin
     line_order_ok = 1'b1;
     for (int i = 0; i < Depth; i++) begin
       for (int j = 0; j < Depth; j++) begin
-        if ((j != i) && held_q[i] && held_q[j] &&
+        if ((j != i) && dram[i] && dram[j] && (written_q[j] < written_q[i]) &&
             same_line(held_ins_q[j].daddr, held_ins_q[i].daddr)) begin
-          if (!pend_vec[i] && !pend_vec[j] && (written_q[j] < written_q[i])) begin
-            line_order_ok &= order_q[j] < order_q[i];
-          end
-          if (pend_vec[i]) begin
-            line_order_ok &= age_q[j] > age_q[i];
-          end
+          line_order_ok &= order_q[j] < order_q[i];
         end
       end
     end
@@ -1127,6 +1171,8 @@ module opd_rd_queue_harness
   cover property (@(posedge clk_i) rst_ni && (|passed));
   c_late_first :
   cover property (@(posedge clk_i) rst_ni && late_first);
+  c_heir :
+  cover property (@(posedge clk_i) rst_ni && heir_jump);
   if (Fair && (Passes != 0)) begin : g_bound_cover
     c_passed_over :
     cover property (@(posedge clk_i) rst_ni && (|(oldest & pick_vec)) && (pass_q >= pass_t'(2)));
@@ -1246,6 +1292,8 @@ module opd_rd_queue_harness
   cover property (@(posedge clk_i) disable iff (!rst_ni) |passed);
   c_late_first :
   cover property (@(posedge clk_i) disable iff (!rst_ni) late_first);
+  c_heir :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) heir_jump);
   if (Fair && (Passes != 0)) begin : g_bound_cover
     c_passed_over :
     cover property (@(posedge clk_i) disable iff (!rst_ni)

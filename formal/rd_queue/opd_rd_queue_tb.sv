@@ -112,11 +112,19 @@ module opd_rd_queue_tb
   int unsigned fwd_picks;
   int unsigned fresh_picks;
   int unsigned late_passes;
+  int unsigned heirs;
+  int unsigned heir_jumps;
   int unsigned longest_wait;
 
   always @(posedge clk_i) begin
     if (rst_ni && (|u_harness.passed)) begin
       late_passes++;
+    end
+    if (rst_ni && u_harness.heir_move) begin
+      heirs++;
+    end
+    if (rst_ni && u_harness.heir_jump) begin
+      heir_jumps++;
     end
   end
 
@@ -128,6 +136,7 @@ module opd_rd_queue_tb
     logic       [QIdxW-1:0] oldest;
     logic                   serve;
     logic                   picked_now;
+    logic                   pend_of_line;
 
     // Readiness
     ready_i = '0;
@@ -259,6 +268,14 @@ module opd_rd_queue_tb
     ins_valid_i = (free_o != '0) && chance(60);
     ins_i = '0;
     ins_i.daddr = random_daddr();
+    // Reuse the line of a held read, so that chains of one line form
+    if (chance(25)) begin
+      int unsigned other;
+      other = $urandom % Depth;
+      if (u_harness.held_q[other]) begin
+        ins_i.daddr = u_harness.held_ins_q[other].daddr;
+      end
+    end
     ins_i.port = PortW'($urandom);
     ins_i.slot = RobIdxW'($urandom);
     if (Urgent) begin
@@ -274,11 +291,16 @@ module opd_rd_queue_tb
     if (!Fair && chance(5)) begin
       ins_i.age = chance(50) ? '1 : AgeW'($urandom);
     end
-    // The fair scheduler writes no line older than a held read of its line
+    // The fair scheduler writes no line older than a held read of its line,
+    // except the read that it will wait for. That is the pending read when
+    // it is of the line, and otherwise the newest DRAM read of the line.
     if (Fair) begin
+      pend_of_line = u_harness.last_valid_q &&
+                     same_line(u_harness.held_ins_q[u_harness.last_slot_q].daddr, ins_i.daddr);
       for (int i = 0; i < Depth; i++) begin
         if (u_harness.held_q[i] && !(picked_now && (ctl_i.rq_idx == QIdxW'(i))) &&
             same_line(u_harness.held_ins_q[i].daddr, ins_i.daddr) &&
+            !(pend_of_line ? u_harness.pend_vec[i] : u_harness.newest[i]) &&
             (ins_i.age > u_harness.age_q[i])) begin
           ins_i.age = u_harness.age_q[i];
         end
@@ -338,9 +360,12 @@ module opd_rd_queue_tb
       @(negedge clk_i);
     end
 
-    $display("inserted %0d, reads %0d (fresh %0d), forwards %0d, late passes %0d, longest wait %0d",
-             inserted, read_picks, fresh_picks, fwd_picks, late_passes, longest_wait);
-    if ((read_picks == 0) || (fwd_picks == 0) || (fresh_picks == 0) || (late_passes == 0)) begin
+    $write("inserted %0d, reads %0d (fresh %0d), forwards %0d, ", inserted, read_picks,
+           fresh_picks, fwd_picks);
+    $display("late passes %0d, heirs %0d (past a read %0d), longest wait %0d", late_passes, heirs,
+             heir_jumps, longest_wait);
+    if ((read_picks == 0) || (fwd_picks == 0) || (fresh_picks == 0) || (late_passes == 0) ||
+        (heir_jumps == 0)) begin
       $display("FAIL rd_queue: stimulus did not reach every pick kind");
     end else begin
       $display("PASS rd_queue");

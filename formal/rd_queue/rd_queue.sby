@@ -6,14 +6,14 @@
 # prove checks the reference queue, same-line order, burst-age order and
 # candidate order under any legal scheduler and any line age. present adds
 # the fair environment, with lines at most 8 cycles late and never older than
-# a held read of their line, and checks that the oldest read is presented at
-# least once in every 8 cycles. live adds the rule that the oldest read is
-# picked by its fourth presentation and checks that every read is picked
-# within 576 cycles. urgent is live with every read urgent, so the oldest
-# urgent read is the one that must be picked by its fourth presentation.
-# These four are unbounded proofs by k-induction at depth 2. cover is a
-# bounded search of depth 10 and must reach every cover of the live
-# environment.
+# a DRAM read of their line other than the one they wait for, and checks that
+# the oldest read is presented at least once in every 8 cycles. live adds the
+# rule that the oldest read is picked by its fourth presentation and checks
+# that every read is picked within 800 cycles. urgent is live with every
+# read urgent, so the oldest urgent read is the one that must be picked by
+# its fourth presentation. These four are unbounded proofs by k-induction at
+# depth 2. cover is a bounded search of depth 10 and must reach every cover
+# of the live environment.
 
 [tasks]
 prove : default

@@ -244,7 +244,10 @@ they run and report without failing the suite.
   command queue netlist is checked at 16 entries per queue.
 - The read-queue proofs run on a four-entry queue, and the starvation bound
   assumes a fair scheduler and a queue of normal and scrub reads only or of
-  urgent reads only. The 64-entry queue is covered by simulation only.
+  urgent reads only. It also assumes that a line reaches the queue at most 8
+  cycles after its AR and is never older than a held DRAM read of its line
+  other than the one it waits for. The 64-entry queue is covered by
+  simulation only.
 - The alert recovery reopens its rows strictly in first-use order, so a
   ready bank never passes a bank that waits on tRRD_L.
 
