@@ -17,6 +17,7 @@ module opd_rd_queue_tb
   localparam int unsigned ThrMax = 3;
   localparam int unsigned ReadyGap = 3;
   localparam int unsigned MergeWait = 3;
+  localparam int unsigned LateAge = 8;
   localparam int unsigned NumCand = NumGroups + 1;
 
   logic                       clk_i = 1'b0;
@@ -51,7 +52,8 @@ module opd_rd_queue_tb
     .ReadyGap (ReadyGap),
     .MergeWait(MergeWait),
     .Passes   (Passes),
-    .Urgent   (Urgent)
+    .Urgent   (Urgent),
+    .LateAge  (LateAge)
   ) u_harness (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -109,7 +111,22 @@ module opd_rd_queue_tb
   int unsigned read_picks;
   int unsigned fwd_picks;
   int unsigned fresh_picks;
+  int unsigned late_passes;
+  int unsigned heirs;
+  int unsigned heir_jumps;
   int unsigned longest_wait;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && (|u_harness.passed)) begin
+      late_passes++;
+    end
+    if (rst_ni && u_harness.heir_move) begin
+      heirs++;
+    end
+    if (rst_ni && u_harness.heir_jump) begin
+      heir_jumps++;
+    end
+  end
 
   task automatic drive();
     logic                   cancel;
@@ -118,6 +135,8 @@ module opd_rd_queue_tb
     opd_qcand_t             chosen;
     logic       [QIdxW-1:0] oldest;
     logic                   serve;
+    logic                   picked_now;
+    logic                   pend_of_line;
 
     // Readiness
     ready_i = '0;
@@ -198,6 +217,7 @@ module opd_rd_queue_tb
       ctl_i.op     = chance(50) ? QopRmw : QopWrite;
       ctl_i.rq_idx = QIdxW'($urandom);
     end
+    picked_now = (ctl_i.op == QopRead) || (ctl_i.op == QopFwd);
 
     // Bank commands. The fair scheduler never closes the row of the oldest
     // read for another read.
@@ -248,6 +268,14 @@ module opd_rd_queue_tb
     ins_valid_i = (free_o != '0) && chance(60);
     ins_i = '0;
     ins_i.daddr = random_daddr();
+    // Reuse the line of a held read, so that chains of one line form
+    if (chance(25)) begin
+      int unsigned other;
+      other = $urandom % Depth;
+      if (u_harness.held_q[other]) begin
+        ins_i.daddr = u_harness.held_ins_q[other].daddr;
+      end
+    end
     ins_i.port = PortW'($urandom);
     ins_i.slot = RobIdxW'($urandom);
     if (Urgent) begin
@@ -258,6 +286,25 @@ module opd_rd_queue_tb
       ins_i.cls = ClsUrgent;
     end else begin
       ins_i.cls = ClsNormal;
+    end
+    ins_i.age = AgeW'($urandom % (LateAge + 1));
+    if (!Fair && chance(5)) begin
+      ins_i.age = chance(50) ? '1 : AgeW'($urandom);
+    end
+    // The fair scheduler writes no line older than a held read of its line,
+    // except the read that it will wait for. That is the pending read when
+    // it is of the line, and otherwise the newest DRAM read of the line.
+    if (Fair) begin
+      pend_of_line = u_harness.last_valid_q &&
+                     same_line(u_harness.held_ins_q[u_harness.last_slot_q].daddr, ins_i.daddr);
+      for (int i = 0; i < Depth; i++) begin
+        if (u_harness.held_q[i] && !(picked_now && (ctl_i.rq_idx == QIdxW'(i))) &&
+            same_line(u_harness.held_ins_q[i].daddr, ins_i.daddr) &&
+            !(pend_of_line ? u_harness.pend_vec[i] : u_harness.newest[i]) &&
+            (ins_i.age > u_harness.age_q[i])) begin
+          ins_i.age = u_harness.age_q[i];
+        end
+      end
     end
     ins_hit_fill_i = chance(50);
     ins_hit_i = row_hit_next(ins_i.daddr, ins_hit_fill_i, pick_i);
@@ -313,9 +360,12 @@ module opd_rd_queue_tb
       @(negedge clk_i);
     end
 
-    $display("inserted %0d, read picks %0d (fresh %0d), forward picks %0d, longest wait %0d",
-             inserted, read_picks, fresh_picks, fwd_picks, longest_wait);
-    if ((read_picks == 0) || (fwd_picks == 0) || (fresh_picks == 0)) begin
+    $write("inserted %0d, reads %0d (fresh %0d), forwards %0d, ", inserted, read_picks,
+           fresh_picks, fwd_picks);
+    $display("late passes %0d, heirs %0d (past a read %0d), longest wait %0d", late_passes, heirs,
+             heir_jumps, longest_wait);
+    if ((read_picks == 0) || (fwd_picks == 0) || (fresh_picks == 0) || (late_passes == 0) ||
+        (heir_jumps == 0)) begin
       $display("FAIL rd_queue: stimulus did not reach every pick kind");
     end else begin
       $display("PASS rd_queue");
