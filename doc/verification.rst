@@ -110,11 +110,11 @@ still reads ``init_done`` low.
 The DFI monitor follows the open row of every bank and counts the two
 measures below from reset, or from the cycle in which a test clears them.
 Every test prints them on a ``RESULT`` line. ``urgent_mix``,
-``urgent_rob_hold``, the ``lend_*`` tests but ``lend_chain``, the
-``urgent_defer*`` and ``admit_*`` tests and the tests that print their
-bound margins (``write_bound_urgent``, ``read_bound_urgent``,
-``scrub_rate_load`` and ``bound_mix_*``) also print them on ``MEASURE``
-lines. They are not pass criteria, because the
+``urgent_lent_late``, ``urgent_rob_hold``, the ``lend_*`` tests but
+``lend_chain``, the ``urgent_defer*`` and ``admit_*`` tests and the tests
+that print their bound margins (``write_bound_urgent``,
+``read_bound_urgent``, ``scrub_rate_load`` and ``bound_mix_*``) also print
+them on ``MEASURE`` lines. They are not pass criteria, because the
 specification states no rule for either.
 
 .. list-table::
@@ -377,12 +377,12 @@ completion of the previous read of its port and ID plus ``2n + B_R + B_N``
 cycles, and a write until the previous B of its port plus ``2n``. The
 stalls subtracted in this case are only those after that completion.
 
-In ``urgent_rob_hold``, ``urgent_mix`` and the tests that share the load of
-``urgent_rob_hold`` the model also holds the older reads of the port and
-ID of each urgent one-line read to the bound of that urgent read, counted
-from its entry. A read is older when its AR came first and it was still
-outstanding at the entry. Cycles with RREADY low from the AR of the urgent
-read on are subtracted.
+In ``urgent_rob_hold``, ``urgent_mix``, ``urgent_lent_late`` and the tests
+that share the load of ``urgent_rob_hold`` the model also holds the older
+reads of the port and ID of each urgent one-line read to the bound of that
+urgent read, counted from its entry. A read is older when its AR came
+first and it was still outstanding at the entry. Cycles with RREADY low
+from the AR of the urgent read on are subtracted.
 
 An urgent read may take 64 cycles more for each ZQCS of its rank in its
 interval, and the update term above. The testbench counts the ZQCS and the
@@ -3624,6 +3624,27 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
        with ``B_old`` of 32 beats or more, and per 500 cycles one burst at
        AxQOS 15. The worst urgent margin with its terms and the measures of
        section 1.4 are printed
+   * - ``urgent_lent_late``
+     - Reset values (closed pages) with port 0 urgent, one rank, RREADY
+       high. Each of six regions of 64 lines holds one row of bank 0 or 1
+       in every bank group. Ports 2 and 3 keep eight normal reads of 4 to 8
+       lines open in bank 3 (``+LOAD_OPEN``). In each of 24 rounds
+       (``+ROUNDS``) port 1 opens ``+HOLDERS`` normal reads of 8 lines of
+       other IDs (none by default), then two normal reads of ID 0 over the
+       64 lines of two regions in banks 0 and 1 (``+LONG_READS``,
+       ``+LONG_LINES``) and, 4 to 40 cycles after the entry of the second,
+       a one-line AxQOS 15 read of ID 0 in bank 2. Port 0 keeps one-line
+       reads open (``+PORT0_OPEN``, 4 by default) in ``+PORT0_ROWS`` other
+       rows of the banks of the last ``+TAIL`` lines of the second region
+       (16 by default). The list runs one bank and eight reads of port 0,
+       so the late lines of the long reads are lent the class after younger
+       reads of port 0 have entered the read queue for their bank
+     - Every read within its bound of section 3.4, the long reads within
+       the bound of the urgent read, and every data beat. In at least half
+       of the rounds the second long read has half of its lines still to
+       send at the urgent entry, and at least one port 0 read whose AR
+       follows the urgent entry ends before it. The worst directed margin
+       with its terms and the measures of section 1.4 are printed
    * - ``lend_chain``
      - Port 2 reads a pool of two pages to keep read mode. Port 1 writes a
        partial line, port 0 then reads that line (ID 5, AxQOS 0), and 4 to

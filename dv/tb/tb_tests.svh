@@ -475,6 +475,7 @@ endtask
 `include "tb_tests_aged_grant.svh"
 `include "tb_tests_admit.svh"
 `include "tb_tests_urgent_mix.svh"
+`include "tb_tests_urgent_lent_late.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -643,6 +644,7 @@ task automatic run_test(string name);
     "admit_lend_pairs":       test_admit_lend_pairs();
     "admit_rand":             test_admit_rand();
     "urgent_mix":             test_urgent_mix();
+    "urgent_lent_late":       test_urgent_lent_late();
     default:          tb_log::error($sformatf("unknown test %s", name));
   endcase
 endtask
