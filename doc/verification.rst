@@ -612,8 +612,9 @@ The tests are listed below.
        and ``SCHED.drain_min`` 1 to 8, seed 3 keeps the reset values
        (``+RESET_AGES``). Random bursts of section 4 on four ports, 45%
        writes, up to 16 open per port, 15% whole-line INCR bursts of 5 to
-       64 lines, random gaps and R and B backpressure. 40,000 cycles
-       (``+CYCLES``)
+       64 lines, random gaps and R and B backpressure. A long write that
+       overlaps an open write of another port is drawn again at up to seven
+       other places. 40,000 cycles (``+CYCLES``)
      - Every read and write within its bound of section 3.4. At least 1000
        reads, 500 writes and 50 long reads
    * - ``bound_mix_backlog``
@@ -629,7 +630,8 @@ The tests are listed below.
      - The ages of ``bound_mix_rand`` (seeds 1, 2 and 5), seed 3 with the
        reset values. Seven
        bursts in ten are writes from any port, the reads come from port 1
-       only, 15% long bursts, random gaps and R and B backpressure
+       only, 15% long bursts, random gaps and R and B backpressure. 60,000
+       cycles (``+CYCLES``)
      - Every read and write within its bound of section 3.4. At least 300
        reads, 1000 writes and 30 long writes
    * - ``aged_grant``
@@ -926,12 +928,13 @@ earlier run in which they were written, on older RTL.
      - Port 0 least margin 1250
    * - ``bound_mix_writes`` seeds 1 to 3
      - Pass
-     - Normal reads least margin 331, 436 and 1609, writes 1098, 924 and
-       2713
+     - Normal reads least margin 1096, 1049 and 2019, writes 1096, 944 and
+       2674. 3463, 2793 and 3902 writes checked, 311, 253 and 364 of them
+       long
    * - ``bound_mix_writes`` seed 5
-     - Fail (known issue)
-     - Reads of port 1 over their bound by up to 1317 cycles. Writes least
-       margin 778
+     - Pass
+     - Normal reads least margin 340, writes 767. 1399 writes checked, 123
+       of them long
 
 The list was run with ``dv/run_tests.sh``, the script behind the test list
 of ``make test``, at the default ``-O2``. The unit testbenches that ``make
@@ -3573,9 +3576,10 @@ port), so normal and urgent reads share a port. Urgent reads use AxQOS 12 to
    * - ``urgent_defer``
      - Load of ``urgent_rob_hold``. In each of 16 rounds port 1 takes the AR
        of a normal read of 56 beats from byte 32 of a line (29 lines, ID 7),
-       normal reads of ID 0 of 2, 1 and 32 lines 19, 22 and 53 cycles later,
-       and a one-line urgent read of ID 0 141 cycles after the first AR, so
-       that the reads ask for every reorder-buffer line of the port
+       normal reads of ID 0 of 2, 1 and 32 lines 19, 22 and 26 cycles later,
+       and a one-line urgent read of ID 0 40 cycles after the first AR
+       (``+URGENT_AT``), so that the reads ask for every reorder-buffer line
+       of the port while the holder has not started on R
      - As ``urgent_rob_hold``. In at least one round the holder has not
        started on R and the 32-line read is open at the urgent entry. The R
        cycles of each round are printed on an ``INFO`` line
@@ -3735,20 +3739,26 @@ the table below.
        against bounds of 332, 324 and 344 there
    * - ``urgent_defer`` seeds 1 and 2
      - Pass
-     - Directed urgent read at most 164 and 183 cycles from its entry,
-       against bounds of 340 there. On the RTL with the lend to the holders
-       of buffer lines, seed 2 failed at 214 cycles against 204
-   * - ``urgent_defer_ilo`` seeds 1 and 2
+     - Directed urgent read at most 162 and 200 cycles from its entry,
+       against bounds of 328 and 338 there. The setup held in 16 of 16
+       rounds of each seed. On the RTL with the lend to the holders of
+       buffer lines and the urgent read 141 cycles after the first AR, seed
+       2 failed at 214 cycles against 204
+   * - ``urgent_defer_ilo`` seeds 1 to 4
      - Pass
-     - At most 267 and 225 cycles against bounds of 357 and 386 there
+     - At most 224, 238, 219 and 187 cycles against bounds of 314, 430, 510
+       and 374 there. The setup held in 16, 16, 16 and 15 of 16 rounds
    * - ``urgent_defer_two`` seeds 1 and 2
      - Pass
-     - At most 200 and 182 cycles against bounds of 316 and 294 there
+     - At most 164 and 167 cycles against bounds of 266 and 202 there. The
+       setup held in 16 of 16 rounds of each seed
    * - ``urgent_defer_narrow`` seeds 1 and 2
      - Pass
-     - At most 169 and 213 cycles against bounds of 326 and 346 there. On
-       the RTL with the lend to the holders of buffer lines, 5 and 11 of 16
-       directed reads were over their bounds, at most 389 cycles against 326
+     - At most 182 and 194 cycles against bounds of 342 and 326 there. The
+       setup held in 16 and 15 of 16 rounds. On the RTL with the lend to the
+       holders of buffer lines and the urgent read 141 cycles after the
+       first AR, 5 and 11 of 16 directed reads were over their bounds, at
+       most 389 cycles against 326
    * - ``reset_mid_ids``
      - Pass
      - 

@@ -43,11 +43,16 @@ function automatic tb_axi_txn mix_read(int port, int first, int last, int ids);
   return txn;
 endfunction
 
-// Random burst of one direction, 5 to 64 whole lines in long_pct of the cases
+// Random burst of one direction, 5 to 64 whole lines in long_pct of the cases.
+// A long write that overlaps an open write of another port is drawn again at
+// another place, because most long writes overlap one while four ports write,
+// and a short burst in its place would leave few long writes.
 function automatic tb_axi_txn mix_burst(int port, bit write, int long_pct);
   tb_axi_txn txn;
+  bit        long_draw;
+  long_draw = traffic.rng.chance(long_pct);
   for (int attempt = 0; attempt < 8; attempt++) begin
-    if (traffic.rng.chance(long_pct)) begin
+    if (long_draw) begin
       txn = long_burst(port, write);
       if (!adopt_owner(txn)) continue;
       if (write) mix_long_writes++;
@@ -178,7 +183,7 @@ task automatic test_bound_mix_writes();
   bit               write;
 
   max_cycles = 600_000;
-  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 40_000;
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 60_000;
   start(ddr4_3200(), bound_mix_settings());
   load_pool(8, pages);
 

@@ -53,13 +53,15 @@ endfunction
 // =============================================================================
 
 // The normal holders take their AR first. Normal reads of ID 0 of 2, 1 and
-// 32 lines follow 19, 22 and 53 cycles after the first holder, and a one-line
-// urgent read of ID 0 after 141 cycles, so the holders and the reads of ID 0
-// together ask for every buffer line of the port.
-task automatic defer_round(bit [29:0] pages[$], defer_holder_t shape[$], ref tb_axi_txn urgent[$],
-                           ref int held, ref int worst_beats);
+// 32 lines follow 19, 22 and 26 cycles after the first holder, and a one-line
+// urgent read of ID 0 follows urgent_at cycles after it, so the holders and
+// the reads of ID 0 together ask for every buffer line of the port. A holder
+// starts on R once 12 of its lines are read, so the urgent read comes soon
+// after the 32-line read to enter while the holder still waits.
+task automatic defer_round(bit [29:0] pages[$], defer_holder_t shape[$], int urgent_at,
+                           ref tb_axi_txn urgent[$], ref int held, ref int worst_beats);
   int            lines  [3] = '{2, 1, 32};
-  int            offsets[3] = '{19, 22, 53};
+  int            offsets[3] = '{19, 22, 26};
   bit     [29:0] page;
   tb_axi_txn     holders[$];
   tb_axi_txn     own    [$];
@@ -96,7 +98,7 @@ task automatic defer_round(bit [29:0] pages[$], defer_holder_t shape[$], ref tb_
   end
   txn = lend_read(pages, 1, 8'h0, QosUrgent);
   urgent.push_back(txn);
-  defer_submit_at(txn, first + 141);
+  defer_submit_at(txn, first + urgent_at);
   while (txn.t_entry < 0 && !txn.dropped) @(posedge clk);
 
   // A holder has not started on R and the 32-line read is open at the entry
@@ -123,6 +125,7 @@ task automatic test_urgent_defer(string name, bit interleave_off, int holder_cou
   tb_axi_txn            urgent     [$];
   defer_holder_t        shape      [$];
   int                   rounds;
+  int                   urgent_at;
   int                   held;
   int                   worst_beats;
 
@@ -139,10 +142,12 @@ task automatic test_urgent_defer(string name, bit interleave_off, int holder_cou
 
   lend_start(interleave_off, 1'b1, 8, pages);
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 16;
+  if (!$value$plusargs("URGENT_AT=%d", urgent_at)) urgent_at = 40;
   lend_urgent_load(pages);
   held        = 0;
   worst_beats = 0;
-  for (int round = 0; round < rounds; round++) defer_round(pages, shape, urgent, held, worst_beats);
+  for (int round = 0; round < rounds; round++)
+    defer_round(pages, shape, urgent_at, urgent, held, worst_beats);
   lend_stop_load();
 
   $display("MEASURE %s holder beats on R while the urgent read was open: max %0d", name,

@@ -117,16 +117,6 @@ they run and report without failing the suite.
 - For some reads the testbench takes the entry into the port tables 13 to
   42 cycles after the cycle in which the RTL enters the burst, which makes
   the bound of those reads longer than the specification's.
-- `urgent_defer` seed 1 fails its own setup check: with the row guards of
-  the scheduler the holder burst starts on R before the urgent read enters,
-  so none of its 16 rounds leaves a holder off R with the 32-line read open
-  (4 of 16 on the RTL before the guards). No read of the run exceeds its
-  bound, and seed 2 reaches the setup and passes.
-- `bound_mix_writes` seed 5 fails its own load floor: it checks 1,163
-  writes, 21 of them long, against floors of 1,000 and 30 (1,259 and 31 on
-  the RTL before the row guards), because its paced traffic submits less
-  when its requests take longer. No request of the run exceeds its bound.
-  Seeds 1 to 3 pass with more long writes than before.
 - `urgent_mix` seed 11 fails: an older read of an urgent read's ID (31
   lines) ends 326 cycles after the urgent read's entry and the urgent read
   itself 328, against its bound of 308 (B_old 96, L_U 24). Traced: the last
