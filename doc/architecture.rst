@@ -1119,25 +1119,24 @@ flop that leads the CAS pick.
 Each queue keeps the order of its entries in ``opd_age_matrix``, as one
 register bit for each pair of entries. The order of the reverse pair is the
 inverse of that bit. A new entry is written as the youngest. The write queue
-keeps that insertion order, which is its age order as well, because the age
-of a write counts from its entry into the queue. The read queue orders its
-entries by the age of
-their burst (the cycles since its AR handshake), because the lines of a long
-burst reach the queue over many cycles and a late line must still go ahead of
-the lines of younger bursts. In the CAM cycle, while the new read takes part
-in no pick, its pairs are rewritten so that it sits ahead of every entry with
-a smaller age and behind the rest. Lines of one burst keep their insertion
-order, and the compare runs from registers rather than on the insertion path.
-A read that waits for an earlier-written read of its line
-passes its age to that read when the waited-for read is younger. Both are
-moved in the same cycle, and the order between them is kept, so no younger
+keeps that insertion order, which is its age order as well, because the age of
+a write counts from its entry into the queue. The read queue orders its
+entries by the age of their burst (the cycles since its AR handshake), because
+the lines of a long burst reach the queue over many cycles and a late line
+must still go ahead of the lines of younger bursts. In the CAM cycle, while
+the new read takes part in no pick, its pairs are rewritten so that it sits
+ahead of every entry with a smaller age and behind the rest. Lines of one
+burst keep their insertion order, and the compare runs from registers rather
+than on the insertion path. A read that waits for an earlier-written read of
+its line passes its age to that read when the waited-for read is younger. Both
+are moved in the same cycle, and the order between them is kept, so no younger
 work can pass the read that the older one waits for. The age is passed one
-step per CAM cycle, so in a chain of three or more reads of one line the
-first read takes only the age of the second.
-The order among entries of the same rank and bank group is the stored order
-masked by a compare of the two groups, which is valid because the group of an
-entry does not change while it is live. The compare starts from registers and
-settles well before the candidates of a pick.
+step per CAM cycle, so in a chain of three or more reads of one line the first
+read takes only the age of the second. The order among entries of the same
+rank and bank group is the stored order masked by a compare of the two groups,
+which is valid because the group of an entry does not change while it is live.
+The compare starts from registers and settles well before the candidates of a
+pick.
 ``opd_age_pick`` first finds the highest key present in each group and then
 takes the oldest entry of that key, so every pick is a single AND-OR across
 the queue.
@@ -3399,15 +3398,21 @@ ran with ``NUM_CORES=6`` in 39.7 minutes, with a peak of 4.9 GB. The seventh
 is of commit 1550bb2, with ``NUM_CORES=6`` in 41.6 minutes and a peak of
 5.0 GB; its worst path inside one unit runs in ``opd_cmd_queue`` to
 ``urgent_act_o`` of the read queue, and its worst path between two units
-from ``opd_alert_replay`` to ``opd_cmd_queue``. The eighth is of the current
-RTL, with the row guards of section 4.4 and the park stack of section 7.4,
+from ``opd_alert_replay`` to ``opd_cmd_queue``. The eighth is of the
+RTL with the row guards of section 4.4 and the park stack of section 7.4,
 on commit f8b0bf0, with ``NUM_CORES=6`` in 76.0 minutes beside a run of the
 test list and a peak of 5.5 GB. Its worst path inside one unit runs in the
 read queue from the pending read index to a CAS candidate register, and its
 worst path between two units from the mode copy ``write_miss_q`` of
 ``opd_scheduler`` through the PRE pick to ``urgent_act_o`` of the read queue
 (+351.9 ps), with ``opd_alert_replay`` to ``opd_cmd_queue`` next
-(+393.6 ps). Runs between the sixth and the seventh are not in the table.
+(+393.6 ps). The ninth is of the current RTL, with the burst-age order of the
+read queue (section 4.4), on commit 45c7f6d, with ``NUM_CORES=6`` in 66
+minutes of synthesis beside a run of the test list and testbench builds, and
+a peak of 5.1 GB. Its worst path inside one unit again runs in the read queue
+from the pending read to a CAS candidate register (+295.4 ps), and its worst
+path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
+(+334.0 ps). Runs between the sixth and the seventh are not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -3420,6 +3425,7 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - Registered request
      - Refresh rules
      - Commit 1550bb2
+     - Commit f8b0bf0
      - Current RTL
    * - Cells
      - 1,168,211
@@ -3430,6 +3436,7 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - 1,159,399
      - 1,199,950
      - 1,231,704
+     - 1,263,852
    * - Cell area
      - 149,031 um2
      - 146,142 um2
@@ -3439,6 +3446,7 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - 148,233 um2
      - 152,690 um2
      - 156,198 um2
+     - 159,406 um2
    * - Command queue, cells and area
      - 525,818 and 60,300 um2
      - 504,226 and 56,772 um2
@@ -3448,6 +3456,7 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - 511,035 and 57,235 um2
      - 513,387 and 57,573 um2
      - 533,030 and 59,317 um2
+     - 561,352 and 62,059 um2
    * - Worst setup slack, WC
      - +3.9 ps
      - +7.5 ps
@@ -3457,7 +3466,9 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - +306.6 ps
      - +310.7 ps
      - +310.8 ps
+     - +295.4 ps
    * - Failing endpoints, WC
+     - 0
      - 0
      - 0
      - 0
@@ -3475,6 +3486,7 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - +306.6 ps
      - +310.7 ps
      - +310.8 ps
+     - +295.4 ps
    * - Worst slack of a path between two units
      - +3.9 ps
      - +7.5 ps
@@ -3484,11 +3496,13 @@ worst path between two units from the mode copy ``write_miss_q`` of
      - above +400 ps
      - +370.9 ps
      - +351.9 ps
+     - +334.0 ps
    * - Paths between two units below 280 ps
      - not reported
      - not reported
      - 2,909
      - 2,204
+     - 0
      - 0
      - 0
      - 0
@@ -3871,7 +3885,7 @@ Against the earlier runs, the hold slack of every result below is therefore
 instance name, never from a macro clock pin, so that every run of a unit
 picks the same reference.
 
-The layouts of the current RTL and constraints ran one unit at a time by
+The layouts below ran one unit at a time by
 ``make pnr``'s unit step, with no synthesis and no other layout beside them.
 ``opd_rob``, ``opd_scheduler``, ``opd_wr_queue``, ``opd_rd_queue`` and
 ``opd_cmd_queue``, whose RTL holds the row guards and the park stack, ran on
@@ -3885,7 +3899,11 @@ commit 1550bb2 with eight threads and nothing else on the machine (3.4 to
 41.4 minutes each).
 ``opd_axi_wr_split`` and ``opd_wr_path`` ran on a copy of commit a6a1582
 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit df2920c.
-The RTL of every unit is that of the current commit. The package constant
+The RTL of every unit but ``opd_rd_queue``, ``opd_wr_queue`` and
+``opd_cmd_queue`` is that of the current commit. Those three changed after
+2774ab9 with the burst-age order of the read queue (section 4.4), which in
+``opd_wr_queue`` only ties off the move port of the shared age matrix, and
+have not been laid out since. The package constant
 that changed after a6a1582, the reorder-buffer reserve, is read only by
 ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs on
 a6a1582 and df2920c ran top-level Verilator builds, one at a time, and
