@@ -648,6 +648,11 @@ package opd_pkg;
     // Highest class of the eligible hits per bank, Normal without a hit
     opd_prio_e [NumBanks-1:0]  hit_rd_prio;
     opd_prio_e [NumBanks-1:0]  hit_wr_prio;
+    // Banks with a miss candidate and the highest class of those misses
+    logic [NumBanks-1:0]       miss_rd_bank;
+    logic [NumBanks-1:0]       miss_wr_bank;
+    opd_prio_e [NumBanks-1:0]  miss_rd_prio;
+    opd_prio_e [NumBanks-1:0]  miss_wr_prio;
     logic [NumBanks-1:0]       hit_shared;
     logic [NumBanks-1:0]       hit_any;
   } opd_sched_cand_t;
