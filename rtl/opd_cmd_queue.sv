@@ -142,6 +142,8 @@ module opd_cmd_queue
   logic       [NumBanks-1:0] rd_hit_two;
   logic       [NumBanks-1:0] rd_hit_elig;
   opd_prio_e  [NumBanks-1:0] rd_hit_prio;
+  logic       [NumBanks-1:0] rd_miss_bank;
+  opd_prio_e  [NumBanks-1:0] rd_miss_prio;
   logic                      wr_any;
   opd_prio_e                 wr_prio;
   logic                      rmw_any;
@@ -156,6 +158,10 @@ module opd_cmd_queue
   logic       [NumBanks-1:0] wq_hit_two;
   opd_prio_e  [NumBanks-1:0] wq_hit_wr_prio;
   opd_prio_e  [NumBanks-1:0] wq_hit_rmw_prio;
+  logic       [NumBanks-1:0] wq_miss_wr;
+  logic       [NumBanks-1:0] wq_miss_rmw;
+  opd_prio_e  [NumBanks-1:0] wq_miss_wr_prio;
+  opd_prio_e  [NumBanks-1:0] wq_miss_rmw_prio;
   logic       [MaxRanks-1:0] rd_rank_busy;
   logic       [MaxRanks-1:0] wq_rank_busy;
   logic                      rd_urgent_any;
@@ -208,6 +214,8 @@ module opd_cmd_queue
       .hit_two_o       (rd_hit_two),
       .hit_elig_o      (rd_hit_elig),
       .hit_prio_o      (rd_hit_prio),
+      .miss_bank_o     (rd_miss_bank),
+      .miss_prio_o     (rd_miss_prio),
       .rank_busy_o     (rd_rank_busy),
       .urgent_any_o    (rd_urgent_any)
   );
@@ -262,6 +270,10 @@ module opd_cmd_queue
       .hit_two_o      (wq_hit_two),
       .hit_wr_prio_o  (wq_hit_wr_prio),
       .hit_rmw_prio_o (wq_hit_rmw_prio),
+      .miss_wr_o      (wq_miss_wr),
+      .miss_rmw_o     (wq_miss_rmw),
+      .miss_wr_prio_o (wq_miss_wr_prio),
+      .miss_rmw_prio_o(wq_miss_rmw_prio),
       .rank_busy_o    (wq_rank_busy),
       .urgent_any_o   (wq_urgent_any)
   );
@@ -289,18 +301,25 @@ module opd_cmd_queue
 
   // RMW reads count in the read direction
   opd_prio_e [NumBanks-1:0] hit_rd_prio;
+  opd_prio_e [NumBanks-1:0] miss_rd_prio;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       hit_rd_prio[b] = (rd_hit_prio[b] > wq_hit_rmw_prio[b]) ? rd_hit_prio[b] : wq_hit_rmw_prio[b];
+      miss_rd_prio[b] = (rd_miss_prio[b] > wq_miss_rmw_prio[b]) ? rd_miss_prio[b] :
+                                                                   wq_miss_rmw_prio[b];
     end
   end
 
-  assign cand_o.hit_rd_prio = hit_rd_prio;
-  assign cand_o.hit_wr_prio = wq_hit_wr_prio;
+  assign cand_o.hit_rd_prio  = hit_rd_prio;
+  assign cand_o.hit_wr_prio  = wq_hit_wr_prio;
+  assign cand_o.miss_rd_bank = rd_miss_bank | wq_miss_rmw;
+  assign cand_o.miss_wr_bank = wq_miss_wr;
+  assign cand_o.miss_rd_prio = miss_rd_prio;
+  assign cand_o.miss_wr_prio = wq_miss_wr_prio;
 
-  assign rank_pending_o     = rd_rank_busy | wq_rank_busy;
-  assign urgent_pending_o   = rd_urgent_any | wq_urgent_any;
+  assign rank_pending_o      = rd_rank_busy | wq_rank_busy;
+  assign urgent_pending_o    = rd_urgent_any | wq_urgent_any;
 
   // ===========================================================================
   // Assertions

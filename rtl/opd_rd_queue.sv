@@ -73,6 +73,8 @@ module opd_rd_queue
     output logic      [NumBanks-1:0] hit_two_o,
     output logic      [NumBanks-1:0] hit_elig_o,
     output opd_prio_e [NumBanks-1:0] hit_prio_o,
+    output logic      [NumBanks-1:0] miss_bank_o,
+    output opd_prio_e [NumBanks-1:0] miss_prio_o,
 
     // Rank activity
     output logic [MaxRanks-1:0] rank_busy_o,
@@ -631,7 +633,10 @@ module opd_rd_queue
   logic      [NumBanks-1:0] hit_two_d;
   logic      [NumBanks-1:0] hit_elig_d;
   opd_prio_e [NumBanks-1:0] hit_prio_d;
+  logic      [NumBanks-1:0] miss_bank_d;
+  opd_prio_e [NumBanks-1:0] miss_prio_d;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
+  logic      [   Depth-1:0] bank_misses   [NumBanks];
 
   always_comb begin
     any_d  = ins_valid_i || (|elig_any) || (|pend_live);
@@ -645,6 +650,7 @@ module opd_rd_queue
     urgent_rd_d   = '0;
     hit_elig_d    = '0;
     bank_hits     = '{default: '0};
+    bank_misses   = '{default: '0};
     for (int i = 0; i < Depth; i++) begin
       if (urgent_dram[i]) begin
         urgent_bank_d[bank_index(daddr_q[i])] = 1'b1;
@@ -662,6 +668,10 @@ module opd_rd_queue
       if (cas_elig[i]) begin
         hit_elig_d[bank_index(daddr_q[i])] = 1'b1;
       end
+      // Misses that the miss pick can take hold back the other direction
+      if (miss_elig[i] && built[i]) begin
+        bank_misses[bank_index(daddr_q[i])][i] = 1'b1;
+      end
     end
     // Eligible hits are row hits, so the row-hit masks of the banks select them
     for (int b = 0; b < NumBanks; b++) begin
@@ -670,6 +680,9 @@ module opd_rd_queue
       {hit_two_d[b], hit_one_d[b]} = any_and_two(RdqDepth'(bank_hits[b]));
       hit_prio_d[b] = flag_prio(|(in_bank & aged_q), |(in_bank & urgent),
                                 |(in_bank & aged_q & urgent));
+      miss_bank_d[b] = |bank_misses[b];
+      miss_prio_d[b] = flag_prio(|(bank_misses[b] & aged_q), |(bank_misses[b] & urgent),
+                                 |(bank_misses[b] & aged_q & urgent));
     end
 
     if (ins_urgent) begin
@@ -693,6 +706,8 @@ module opd_rd_queue
       hit_two_o     <= '0;
       hit_elig_o    <= '0;
       hit_prio_o    <= {NumBanks{PrioNormal}};
+      miss_bank_o   <= '0;
+      miss_prio_o   <= {NumBanks{PrioNormal}};
     end else begin
       any_o         <= any_d;
       prio_o        <= prio_d;
@@ -703,6 +718,8 @@ module opd_rd_queue
       hit_two_o     <= hit_two_d;
       hit_elig_o    <= hit_elig_d;
       hit_prio_o    <= hit_prio_d;
+      miss_bank_o   <= miss_bank_d;
+      miss_prio_o   <= miss_prio_d;
     end
   end
 

@@ -77,6 +77,10 @@ module opd_wr_queue
     output logic      [NumBanks-1:0] hit_two_o,
     output opd_prio_e [NumBanks-1:0] hit_wr_prio_o,
     output opd_prio_e [NumBanks-1:0] hit_rmw_prio_o,
+    output logic      [NumBanks-1:0] miss_wr_o,
+    output logic      [NumBanks-1:0] miss_rmw_o,
+    output opd_prio_e [NumBanks-1:0] miss_wr_prio_o,
+    output opd_prio_e [NumBanks-1:0] miss_rmw_prio_o,
 
     // Rank activity
     output logic [MaxRanks-1:0] rank_busy_o,
@@ -649,7 +653,12 @@ module opd_wr_queue
   logic      [NumBanks-1:0] hit_two_d;
   opd_prio_e [NumBanks-1:0] hit_wr_prio_d;
   opd_prio_e [NumBanks-1:0] hit_rmw_prio_d;
+  logic      [NumBanks-1:0] miss_wr_d;
+  logic      [NumBanks-1:0] miss_rmw_d;
+  opd_prio_e [NumBanks-1:0] miss_wr_prio_d;
+  opd_prio_e [NumBanks-1:0] miss_rmw_prio_d;
   logic      [   Depth-1:0] bank_hits     [NumBanks];
+  logic      [   Depth-1:0] bank_misses   [NumBanks];
 
   assign wr_elig  = wr_cas_elig | (miss_elig & ~rmw_wait);
   assign rmw_elig = rmw_cas_elig | (miss_elig & rmw_wait);
@@ -667,6 +676,7 @@ module opd_wr_queue
     hit_wr_d      = '0;
     hit_rmw_d     = '0;
     bank_hits     = '{default: '0};
+    bank_misses   = '{default: '0};
     for (int j = 0; j < Depth; j++) begin
       // An urgent write chained behind an older write of its line does not
       // claim the bank. The claim would stop the normal hits that guard the
@@ -690,19 +700,33 @@ module opd_wr_queue
       if (rmw_cas_elig[j]) begin
         hit_rmw_d[bank_index(daddr_q[j])] = 1'b1;
       end
+      // Misses that the miss pick can take hold back the other direction
+      if (miss_elig[j] && built[j]) begin
+        bank_misses[bank_index(daddr_q[j])][j] = 1'b1;
+      end
     end
     // Eligible hits are queued row hits, so the row-hit masks of the banks
     // select them
     for (int b = 0; b < NumBanks; b++) begin
       logic [Depth-1:0] wr_in;
       logic [Depth-1:0] rmw_in;
-      wr_in  = bank_hits[b] & wr_cas_elig;
-      rmw_in = bank_hits[b] & rmw_cas_elig;
+      logic [Depth-1:0] wr_out;
+      logic [Depth-1:0] rmw_out;
+      wr_in   = bank_hits[b] & wr_cas_elig;
+      rmw_in  = bank_hits[b] & rmw_cas_elig;
+      wr_out  = bank_misses[b] & ~rmw_wait;
+      rmw_out = bank_misses[b] & rmw_wait;
       {hit_two_d[b], hit_one_d[b]} = any_and_two(WrqDepth'(bank_hits[b]));
       hit_wr_prio_d[b] = flag_prio(|(wr_in & aged_q), |(wr_in & urgent),
                                    |(wr_in & aged_q & urgent));
       hit_rmw_prio_d[b] = flag_prio(|(rmw_in & aged_q), |(rmw_in & urgent),
                                     |(rmw_in & aged_q & urgent));
+      miss_wr_d[b] = |wr_out;
+      miss_rmw_d[b] = |rmw_out;
+      miss_wr_prio_d[b] = flag_prio(|(wr_out & aged_q), |(wr_out & urgent),
+                                    |(wr_out & aged_q & urgent));
+      miss_rmw_prio_d[b] = flag_prio(|(rmw_out & aged_q), |(rmw_out & urgent),
+                                     |(rmw_out & aged_q & urgent));
     end
   end
 
@@ -721,6 +745,10 @@ module opd_wr_queue
       hit_two_o      <= '0;
       hit_wr_prio_o  <= {NumBanks{PrioNormal}};
       hit_rmw_prio_o <= {NumBanks{PrioNormal}};
+      miss_wr_o       <= '0;
+      miss_rmw_o      <= '0;
+      miss_wr_prio_o  <= {NumBanks{PrioNormal}};
+      miss_rmw_prio_o <= {NumBanks{PrioNormal}};
     end else begin
       wr_any_o       <= wr_any_d;
       wr_prio_o      <= wr_level;
@@ -735,6 +763,10 @@ module opd_wr_queue
       hit_two_o      <= hit_two_d;
       hit_wr_prio_o  <= hit_wr_prio_d;
       hit_rmw_prio_o <= hit_rmw_prio_d;
+      miss_wr_o       <= miss_wr_d;
+      miss_rmw_o      <= miss_rmw_d;
+      miss_wr_prio_o  <= miss_wr_prio_d;
+      miss_rmw_prio_o <= miss_rmw_prio_d;
     end
   end
 

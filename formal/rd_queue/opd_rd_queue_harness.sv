@@ -111,9 +111,11 @@ module opd_rd_queue_harness
   logic                      urgent_any;
   opd_widx_t                 chain_lend;
 
-  // Per-bank hit summary, checked against the reference
+  // Per-bank hit and miss summaries, checked against the reference
   logic       [NumBanks-1:0] hit_elig;
   opd_prio_e  [NumBanks-1:0] hit_prio;
+  logic       [NumBanks-1:0] miss_bank;
+  opd_prio_e  [NumBanks-1:0] miss_prio;
 
   opd_rd_queue #(
     .Depth(Depth)
@@ -157,6 +159,8 @@ module opd_rd_queue_harness
     .hit_two_o       (hit_two),
     .hit_elig_o      (hit_elig),
     .hit_prio_o      (hit_prio),
+    .miss_bank_o     (miss_bank),
+    .miss_prio_o     (miss_prio),
     .rank_busy_o     (rank_busy),
     .urgent_any_o    (urgent_any)
   );
@@ -440,21 +444,29 @@ module opd_rd_queue_harness
   end
 
   // ===========================================================================
-  // Expected hit summary
+  // Expected hit and miss summaries
   // ===========================================================================
 
   // Each bank reports whether it holds a read that can issue its CAS, and the
-  // highest class among those reads, a cycle later
+  // highest class among those reads, a cycle later. The same holds for the
+  // reads that the miss pick can take.
   logic      [NumBanks-1:0] hit_elig_next;
   opd_prio_e [NumBanks-1:0] hit_prio_next;
   logic      [NumBanks-1:0] hit_elig_q;
   opd_prio_e [NumBanks-1:0] hit_prio_q;
+  logic      [NumBanks-1:0] miss_bank_next;
+  opd_prio_e [NumBanks-1:0] miss_prio_next;
+  logic      [NumBanks-1:0] miss_bank_q;
+  opd_prio_e [NumBanks-1:0] miss_prio_q;
   logic                     hit_summary_ok;
+  logic                     miss_summary_ok;
   logic                     aged_hit;
 
   always_comb begin
-    hit_elig_next = '0;
-    hit_prio_next = {NumBanks{PrioNormal}};
+    hit_elig_next  = '0;
+    hit_prio_next  = {NumBanks{PrioNormal}};
+    miss_bank_next = '0;
+    miss_prio_next = {NumBanks{PrioNormal}};
     for (int i = 0; i < Depth; i++) begin
       logic [BankW-1:0] bank;
       bank = bank_index(held_ins_q[i].daddr);
@@ -464,20 +476,31 @@ module opd_rd_queue_harness
           hit_prio_next[bank] = entry_prio[i];
         end
       end
+      if (miss_elig[i]) begin
+        miss_bank_next[bank] = 1'b1;
+        if (entry_prio[i] > miss_prio_next[bank]) begin
+          miss_prio_next[bank] = entry_prio[i];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_elig_q <= '0;
-      hit_prio_q <= {NumBanks{PrioNormal}};
+      hit_elig_q  <= '0;
+      hit_prio_q  <= {NumBanks{PrioNormal}};
+      miss_bank_q <= '0;
+      miss_prio_q <= {NumBanks{PrioNormal}};
     end else begin
-      hit_elig_q <= hit_elig_next;
-      hit_prio_q <= hit_prio_next;
+      hit_elig_q  <= hit_elig_next;
+      hit_prio_q  <= hit_prio_next;
+      miss_bank_q <= miss_bank_next;
+      miss_prio_q <= miss_prio_next;
     end
   end
 
-  assign hit_summary_ok = (hit_elig == hit_elig_q) && (hit_prio == hit_prio_q);
+  assign hit_summary_ok  = (hit_elig == hit_elig_q) && (hit_prio == hit_prio_q);
+  assign miss_summary_ok = (miss_bank == miss_bank_q) && (miss_prio == miss_prio_q);
 
   always_comb begin
     aged_hit = 1'b0;
@@ -1108,6 +1131,8 @@ module opd_rd_queue_harness
   assert property (@(posedge clk_i) !rst_ni || age_order_ok);
   a_hit_summary :
   assert property (@(posedge clk_i) !rst_ni || hit_summary_ok);
+  a_miss_summary :
+  assert property (@(posedge clk_i) !rst_ni || miss_summary_ok);
 
   // No port lend reaches the queue here
   a_no_lend :
@@ -1224,6 +1249,8 @@ module opd_rd_queue_harness
   assert property (@(posedge clk_i) disable iff (!rst_ni) age_order_ok);
   a_hit_summary :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hit_summary_ok);
+  a_miss_summary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_summary_ok);
 
   a_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);

@@ -63,7 +63,7 @@ for entry in "${cases[@]}"; do
 done
 
 # Faults planted in the observed issue stream must be reported
-for plant in drop_read dup_write bad_widx bad_row hit_prio; do
+for plant in drop_read dup_write bad_widx bad_row hit_prio miss_bank; do
   log="$build/plant_${plant}.log"
   run_sim 900 "$build/sim" +TEST=rand +SEED=1 +CFG=3200 +REQUESTS=800 +PLANT=$plant >"$log" 2>&1
   grep -q "^FAIL rand" "$log" && grep -q "ERROR" "$log"

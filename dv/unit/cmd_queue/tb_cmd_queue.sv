@@ -585,15 +585,20 @@ module tb_cmd_queue;
   endfunction
 
   // ===========================================================================
-  // Hit summary
+  // Hit and miss summaries
   // ===========================================================================
 
-  // Highest class of the CAS-eligible hits of each bank, rebuilt from the
-  // queue entries at every clock edge. RMW reads count in the read direction.
+  // Highest class of the CAS-eligible hits and of the misses offered to the
+  // miss picks of each bank, rebuilt from the queue entries at every clock
+  // edge. RMW reads count in the read direction.
   logic      [NumBanks-1:0] exp_hit_rd;
   logic      [NumBanks-1:0] exp_hit_wr;
   opd_prio_e [NumBanks-1:0] exp_rd_prio;
   opd_prio_e [NumBanks-1:0] exp_wr_prio;
+  logic      [NumBanks-1:0] exp_miss_rd;
+  logic      [NumBanks-1:0] exp_miss_wr;
+  opd_prio_e [NumBanks-1:0] exp_miss_rd_prio;
+  opd_prio_e [NumBanks-1:0] exp_miss_wr_prio;
 
   function automatic opd_prio_e higher(opd_prio_e a, opd_prio_e b);
     return (a > b) ? a : b;
@@ -604,10 +609,18 @@ module tb_cmd_queue;
     logic      [NumBanks-1:0] hit_wr;
     opd_prio_e [NumBanks-1:0] rd_prio;
     opd_prio_e [NumBanks-1:0] wr_prio;
-    hit_rd  = '0;
-    hit_wr  = '0;
-    rd_prio = {NumBanks{PrioNormal}};
-    wr_prio = {NumBanks{PrioNormal}};
+    logic      [NumBanks-1:0] miss_rd;
+    logic      [NumBanks-1:0] miss_wr;
+    opd_prio_e [NumBanks-1:0] miss_rd_prio;
+    opd_prio_e [NumBanks-1:0] miss_wr_prio;
+    hit_rd       = '0;
+    hit_wr       = '0;
+    rd_prio      = {NumBanks{PrioNormal}};
+    wr_prio      = {NumBanks{PrioNormal}};
+    miss_rd      = '0;
+    miss_wr      = '0;
+    miss_rd_prio = {NumBanks{PrioNormal}};
+    miss_wr_prio = {NumBanks{PrioNormal}};
     for (int i = 0; i < RdqDepth; i++) begin
       opd_prio_e prio;
       int        b;
@@ -616,6 +629,10 @@ module tb_cmd_queue;
       if (u_cmd_queue.u_rd_queue.cas_elig[i]) begin
         hit_rd[b]  = 1'b1;
         rd_prio[b] = higher(rd_prio[b], prio);
+      end
+      if (u_cmd_queue.u_rd_queue.miss_elig[i] && u_cmd_queue.u_rd_queue.built[i]) begin
+        miss_rd[b]      = 1'b1;
+        miss_rd_prio[b] = higher(miss_rd_prio[b], prio);
       end
     end
     for (int j = 0; j < WrqDepth; j++) begin
@@ -631,11 +648,24 @@ module tb_cmd_queue;
         hit_wr[b]  = 1'b1;
         wr_prio[b] = higher(wr_prio[b], prio);
       end
+      if (u_cmd_queue.u_wr_queue.miss_elig[j] && u_cmd_queue.u_wr_queue.built[j]) begin
+        if (u_cmd_queue.u_wr_queue.rmw_wait[j]) begin
+          miss_rd[b]      = 1'b1;
+          miss_rd_prio[b] = higher(miss_rd_prio[b], prio);
+        end else begin
+          miss_wr[b]      = 1'b1;
+          miss_wr_prio[b] = higher(miss_wr_prio[b], prio);
+        end
+      end
     end
-    exp_hit_rd  <= hit_rd;
-    exp_hit_wr  <= hit_wr;
-    exp_rd_prio <= rd_prio;
-    exp_wr_prio <= wr_prio;
+    exp_hit_rd       <= hit_rd;
+    exp_hit_wr       <= hit_wr;
+    exp_rd_prio      <= rd_prio;
+    exp_wr_prio      <= wr_prio;
+    exp_miss_rd      <= miss_rd;
+    exp_miss_wr      <= miss_wr;
+    exp_miss_rd_prio <= miss_rd_prio;
+    exp_miss_wr_prio <= miss_wr_prio;
   end
 
   function automatic void check_hit_summary();
@@ -663,6 +693,35 @@ module tb_cmd_queue;
       if (exp_hit_rd[b] && exp_rd_prio[b] != PrioNormal) hit("hit_rd_prio_raised");
       if (exp_hit_wr[b] && exp_wr_prio[b] != PrioNormal) hit("hit_wr_prio_raised");
       if (exp_hit_rd[b] && exp_rd_prio[b] == PrioAgedUrgent) hit("hit_rd_prio_aged_urgent");
+    end
+  endfunction
+
+  function automatic void check_miss_summary();
+    logic [NumBanks-1:0] miss_wr = sched_cand.miss_wr_bank;
+    opd_prio_e [NumBanks-1:0] rd_prio = sched_cand.miss_rd_prio;
+    opd_prio_e [NumBanks-1:0] wr_prio = sched_cand.miss_wr_prio;
+    // A planted fault hides the first bank seen with a write miss
+    if (plant == "miss_bank" && !planted) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (exp_miss_wr[b]) begin
+          miss_wr[b] = 1'b0;
+          planted    = 1'b1;
+          break;
+        end
+      end
+    end
+    if (sched_cand.miss_rd_bank != exp_miss_rd || miss_wr != exp_miss_wr) begin
+      fail($sformatf("miss_rd_bank %h miss_wr_bank %h, entries give %h and %h",
+                     sched_cand.miss_rd_bank, miss_wr, exp_miss_rd, exp_miss_wr));
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      if (rd_prio[b] != exp_miss_rd_prio[b] || wr_prio[b] != exp_miss_wr_prio[b]) begin
+        fail($sformatf("bank %0d miss classes read %0d write %0d, entries give %0d and %0d", b,
+                       rd_prio[b], wr_prio[b], exp_miss_rd_prio[b], exp_miss_wr_prio[b]));
+      end
+      if (exp_miss_rd[b] && exp_miss_rd_prio[b] != PrioNormal) hit("miss_rd_prio_raised");
+      if (exp_miss_wr[b] && exp_miss_wr_prio[b] != PrioNormal) hit("miss_wr_prio_raised");
+      if (exp_miss_rd[b] && exp_miss_wr[b]) hit("miss_both_directions");
     end
   endfunction
 
@@ -833,6 +892,7 @@ module tb_cmd_queue;
         end
         monitor_issue();
         check_hit_summary();
+        check_miss_summary();
         if (plant != "bad_row") cross_check_rows();
         if (cycle % 16 == 0) check_bounds();
         if (int'(rq_free) > RdqDepth || int'(wq_free) > WrqDepth) fail("free count above depth");
