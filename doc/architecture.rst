@@ -1169,13 +1169,22 @@ the registered summaries and the mode copy ``write_miss_q``, and each miss
 candidate only indexes them by its class and by its bank within its own
 group.
 
-Rows are opened for work that the mode can use. A miss of the direction not
-in use opens no row in a bank that holds queued urgent work, unless it is of
-the urgent class itself, because the urgent work would close that row before
-its CAS. When the read and write miss candidates of one bank group name the
-same bank, the candidate of the direction not in use leaves the ACT to the
-other while the other's class is at least its own, and during a write slot
-the read candidate never opens that bank.
+Rows are opened and closed for work that the mode can use. Each queue also
+reports, for every bank, whether it holds a miss that its miss pick can take
+and the highest class among those misses (``miss_rd_prio`` for the read queue
+and the RMW reads, ``miss_wr_prio`` for the writes), registered like the hit
+summaries. A miss of class c of the direction not in use opens no row in a
+bank where a miss of the current mode of class c or above waits, because
+that miss would close the row again before its CAS. For the same reason it
+opens no row in a bank that holds queued urgent work, unless it is of the
+urgent class itself. When the read and write miss candidates of one bank
+group name the same bank, the candidate of the direction not in use leaves
+the bank to the other while the other's class is at least its own, which
+covers a read written in the previous cycle that the summaries do not yet
+count. During a write slot the read candidate never takes that bank. A miss
+closes a row only when these rules would let it open its own, so no row is
+closed for a miss that cannot follow with its ACT. Readiness and the hold of
+normal ACTs behind an urgent read's ACT do not count for the PRE.
 
 A write slot is entered only when an aged write can go ahead in write mode:
 an aged write CAS candidate, or an aged write miss whose bank holds no read

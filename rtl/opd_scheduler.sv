@@ -562,6 +562,24 @@ module opd_scheduler
     end
   end
 
+  // Restraint per miss class and bank. A miss of the direction not in use
+  // neither opens nor closes a row in a bank where a miss of the mode's own
+  // direction of its class or above waits, because that miss would close the
+  // row again before its CAS. Each vector holds the misses of the other
+  // direction, and the mode is applied per candidate, which keeps
+  // write_miss_q off these vectors.
+  logic [3:0][BuiltBanks-1:0] restrain_rd;
+  logic [3:0][BuiltBanks-1:0] restrain_wr;
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      for (int b = 0; b < BuiltBanks; b++) begin
+        restrain_rd[c][b] = cand_i.miss_wr_bank[b] && (cand_i.miss_wr_prio[b] >= 2'(c));
+        restrain_wr[c][b] = cand_i.miss_rd_bank[b] && (cand_i.miss_rd_prio[b] >= 2'(c));
+      end
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       for (int g = 0; g < NumBg; g++) begin
@@ -573,9 +591,10 @@ module opd_scheduler
     end
 
     // Of a read and a write miss of one group in one bank, the miss of the
-    // direction not in use leaves the ACT to the other while that one's class
-    // is at least its own, to avoid opening a row for a CAS that the mode
-    // cannot issue. A write slot keeps the read miss out of that bank.
+    // direction not in use leaves the bank to the other while that one's
+    // class is at least its own. The pair is compared directly because the
+    // bank restraint does not yet count a read written in the last cycle. A
+    // write slot keeps the read miss out of that bank.
     act_yield = '0;
     for (int group = 0; group < BuiltGroups; group++) begin
       int unsigned rd;
@@ -599,6 +618,8 @@ module opd_scheduler
       logic             favored;
       logic             idle_dir;
       logic             guarded;
+      logic             restrained;
+      logic             dir_ok;
       logic             common;
       bank = bank_index(miss_cand[m].daddr);
       // Bank by the candidate's own group, which keeps the guard lookup narrow
@@ -608,20 +629,25 @@ module opd_scheduler
       idle_dir = miss_rd[m] == write_miss_q;
       guarded = miss_rd[m] ? guard_rd[miss_cand[m].prio][place] :
                              guard_wr[miss_cand[m].prio][place];
+      restrained = miss_rd[m] ? restrain_rd[miss_cand[m].prio][place] :
+                                restrain_wr[miss_cand[m].prio][place];
       common = miss_cand[m].valid && !stop && !held[rank];
 
-      // No other ACT takes a tFAW slot ahead of an urgent read's ACT. A miss
-      // of the direction not in use opens no row in a bank with queued urgent
-      // work unless it is of the urgent class itself.
-      act_ok[m] = common && ready_i.act[bank] && (!cand_i.urgent_act[rank] || favored) &&
-                  !(idle_dir && !miss_cand[m].prio[0] && cand_i.urgent_bank[place]) &&
-                  !act_yield[m];
+      // Direction rules, shared by the ACT and the PRE. A miss of the
+      // direction not in use opens no row in a bank with queued urgent work
+      // unless it is of the urgent class itself.
+      dir_ok = !(idle_dir && (restrained || (!miss_cand[m].prio[0] && cand_i.urgent_bank[place])))
+               && !act_yield[m];
 
-      // The miss flag of a candidate can lag the ACT of the previous bundle
-      // by a cycle. The open-row table is checked here as well so that a
-      // short tRAS never lets that stale flag close the row it just opened.
-      pre_ok[m] = common && ready_i.pre[bank] && !cas_banks[bank] &&
-                  rows_i.open[bank] && (rows_i.row[bank] != miss_cand[m].daddr.row) && !guarded;
+      // No other ACT takes a tFAW slot ahead of an urgent read's ACT
+      act_ok[m] = common && ready_i.act[bank] && (!cand_i.urgent_act[rank] || favored) && dir_ok;
+
+      // A row is closed only for a miss that may open its own row next. The
+      // miss flag of a candidate can lag the ACT of the previous bundle by a
+      // cycle, so the open-row table is checked here as well, and a short
+      // tRAS never lets that stale flag close the row it just opened.
+      pre_ok[m] = common && ready_i.pre[bank] && !cas_banks[bank] && rows_i.open[bank] &&
+                  (rows_i.row[bank] != miss_cand[m].daddr.row) && !guarded && dir_ok;
 
       miss_key[m] = {miss_cand[m].prio, miss_rd[m] ^ write_miss_q, miss_cand[m].age};
     end
@@ -1094,14 +1120,18 @@ module opd_scheduler
     opd_prio_e             a_cur_prio;
     opd_prio_e             a_oth_prio;
     opd_prio_e             a_prio;
+    logic                  a_wait;
+    opd_prio_e             a_wait_prio;
 
-    assign a_bank     = bank_index(miss_cand[m].daddr);
-    assign a_own_mode = miss_rd[m] != write_miss_q;
-    assign a_cur_hit  = write_miss_q ? cand_i.hit_wr[a_bank] : cand_i.hit_rd[a_bank];
-    assign a_oth_hit  = write_miss_q ? cand_i.hit_rd[a_bank] : cand_i.hit_wr[a_bank];
-    assign a_cur_prio = write_miss_q ? cand_i.hit_wr_prio[a_bank] : cand_i.hit_rd_prio[a_bank];
-    assign a_oth_prio = write_miss_q ? cand_i.hit_rd_prio[a_bank] : cand_i.hit_wr_prio[a_bank];
-    assign a_prio     = miss_cand[m].prio;
+    assign a_bank      = bank_index(miss_cand[m].daddr);
+    assign a_own_mode  = miss_rd[m] != write_miss_q;
+    assign a_cur_hit   = write_miss_q ? cand_i.hit_wr[a_bank] : cand_i.hit_rd[a_bank];
+    assign a_oth_hit   = write_miss_q ? cand_i.hit_rd[a_bank] : cand_i.hit_wr[a_bank];
+    assign a_cur_prio  = write_miss_q ? cand_i.hit_wr_prio[a_bank] : cand_i.hit_rd_prio[a_bank];
+    assign a_oth_prio  = write_miss_q ? cand_i.hit_rd_prio[a_bank] : cand_i.hit_wr_prio[a_bank];
+    assign a_prio      = miss_cand[m].prio;
+    assign a_wait      = write_miss_q ? cand_i.miss_wr_bank[a_bank] : cand_i.miss_rd_bank[a_bank];
+    assign a_wait_prio = write_miss_q ? cand_i.miss_wr_prio[a_bank] : cand_i.miss_rd_prio[a_bank];
 
     a_pre_own_mode :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1115,6 +1145,19 @@ module opd_scheduler
     a_act_urgent_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       act_sel[m] && !a_own_mode && !a_prio[0] |-> !cand_i.urgent_bank[a_bank]);
+
+    a_pre_urgent_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pre_sel[m] && !a_own_mode && !a_prio[0] |-> !cand_i.urgent_bank[a_bank]);
+
+    // No row opened or closed under a waiting miss of the mode's direction
+    a_act_restrained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_sel[m] && !a_own_mode |-> !(a_wait && (a_wait_prio >= a_prio)));
+
+    a_pre_restrained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pre_sel[m] && !a_own_mode |-> !(a_wait && (a_wait_prio >= a_prio)));
   end
 
   // Read and write miss of one group in one bank
@@ -1128,6 +1171,9 @@ module opd_scheduler
     a_slot_no_read_act :
     assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q && a_pair |-> !act_sel[g]);
 
+    a_slot_no_read_pre :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q && a_pair |-> !pre_sel[g]);
+
     a_read_act_yields :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_miss_q && a_pair && act_sel[g] |-> miss_cand[BuiltGroups+g].prio < miss_cand[g].prio);
@@ -1135,6 +1181,15 @@ module opd_scheduler
     a_write_act_yields :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !write_miss_q && a_pair && act_sel[BuiltGroups+g]
+      |-> miss_cand[g].prio < miss_cand[BuiltGroups+g].prio);
+
+    a_read_pre_yields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_miss_q && a_pair && pre_sel[g] |-> miss_cand[BuiltGroups+g].prio < miss_cand[g].prio);
+
+    a_write_pre_yields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !write_miss_q && a_pair && pre_sel[BuiltGroups+g]
       |-> miss_cand[g].prio < miss_cand[BuiltGroups+g].prio);
   end
 `endif
