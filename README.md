@@ -89,7 +89,7 @@ known issues).
 | Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 87 cycles (6 seeds, at most 70, 70, 74, 87, 73 and 78; data bus 17.4% to 19.1% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
 | Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 117 and 152 cycles on seeds 1 and 2, least margin 106 and 71 cycles against each read's bound | `make test` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 92.2% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.7% and 90.8% (2 seeds) | `make test` (`rand_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 91.5% and 91.6% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing | proof | proved by k-induction, 4 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 287 runs), assertions on | every run passes but the known issues below | On the current RTL and testbench at `-O2`, six runs at a time beside `make synth`: 284 passed and the 3 known failures failed (`urgent_defer` seed 1, `bound_mix_writes` seed 5, `urgent_mix` seed 11). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. The unit benches of the changed units passed on the current RTL (`cmd_queue` 35 runs, `axi_port` 12); `bank_timing` and `maint` passed 16 and 32 runs on the RTL of the row guards before the park stack was merged | `make test`, `make unit` |
@@ -140,8 +140,8 @@ they run and report without failing the suite.
   Younger urgent work thus defers the urgent read, which section 6.4 does
   not allow. The design has not been changed for it. The seed passed on the
   RTL before the row guards, and seeds 7, 10, 12, 13, 16 and 17, which
-  missed the bound by 2 to 98 cycles on that RTL, pass. Across the mix 9.7%
-  to 11.2% of the rows opened are closed again without a CAS (14.4% to
+  missed the bound by 2 to 98 cycles on that RTL, pass. Across the mix 9.9%
+  to 11.5% of the rows opened are closed again without a CAS (14.4% to
   16.2% on the earlier RTL), which the test reports and does not check.
 - Inside one class, the hits of an open row go before a miss of the same
   bank, because each takes one CAS slot (Microarchitecture, section 4.4).
