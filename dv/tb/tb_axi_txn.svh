@@ -16,6 +16,8 @@ typedef struct {
   bit [63:0] strb;
 } tb_segment_t;
 
+typedef class tb_axi_txn;
+
 class tb_version;
   bit          [511:0] data;
   bit          [  7:0] ue;
@@ -24,6 +26,7 @@ class tb_version;
   int                  port;
   int unsigned         uid;
   longint              wr_cycle = -1;
+  tb_axi_txn           txn;
 endclass
 
 class tb_axi_txn;

@@ -12,6 +12,7 @@ package tb_pkg;
   `include "tb_regs.svh"
   `include "tb_axi_txn.svh"
   `include "tb_ref_model.svh"
+  `include "tb_row_audit.svh"
   `include "tb_axi_master.svh"
   `include "tb_apb_master.svh"
   `include "tb_traffic.svh"

@@ -670,6 +670,7 @@ class tb_ref_model;
       version.b_cycle  = -1;
       version.port     = txn.port;
       version.uid      = txn.uid;
+      version.txn      = txn;
       if (!image.exists(txn.segments[s].line)) image[txn.segments[s].line] = new();
       image[txn.segments[s].line].versions.push_back(version);
       unwritten[txn.segments[s].line].push_back(version);

@@ -50,12 +50,19 @@ function automatic void finish_test();
         model.writes_unmatched);
   $display("RESULT rows closed without a CAS %0d of %0d ACT, longest stretch without a CAS %0d cycles",
            u_mon.rows_unused(), u_mon.rows_opened, u_mon.gap_longest);
+  audit.report(test_name, u_mon.rows_unused());
   model.print_cover();
   u_phy.report();
 
   pass = (tb_log::errors == 0);
   $display("TEST %s %s", test_name, pass ? "PASS" : "FAIL");
   $finish;
+endfunction
+
+// Row use counts of the monitor and the row audit start again
+function automatic void clear_row_use();
+  u_mon.clear_use();
+  audit.clear();
 endfunction
 
 // Row use and CAS gaps of the DFI since reset or the last clear_use
@@ -139,6 +146,7 @@ function automatic void set_config(tb_dram_cfg_t cfg, tb_ctrl_t settings);
   map.bank_hash = (settings.bank_hash != 0);
   model.age_read = settings.age_read;
   model.age_write = settings.age_write;
+  audit.age_urgent = settings.age_urgent;
   model.urgent_port_en = (settings.urgent_port_en != 0);
   model.urgent_port = settings.urgent_port;
   model.qos_en = (settings.qos_en != 0);

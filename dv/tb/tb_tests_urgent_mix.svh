@@ -311,7 +311,7 @@ task automatic test_urgent_mix();
   foreach (master[p]) master[p].set_pace(0, 100);
   wait_quiet(200);
 
-  u_mon.clear_use();
+  clear_row_use();
   urgent_mix_on = 1'b1;
   fork
     urgent_mix_port0(pages);

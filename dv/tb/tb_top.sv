@@ -222,6 +222,7 @@ module tb_top;
 
   tb_addr_map   map;
   tb_ref_model  model;
+  tb_row_audit  audit;
   tb_axi_master master                 [NumPorts];
   tb_apb_master apb;
   tb_traffic    traffic;
@@ -267,10 +268,12 @@ module tb_top;
     end
   end
 
-  // REF, ZQCS, update time and issued writes for the model
+  // REF, ZQCS, update time and issued writes for the model, and row use
   always @(negedge clk) begin
+    if (!rst_n && env_ready) audit.reset();
     if (rst_n && env_ready) begin
       for (int p = 0; p < DfiPhases; p++) begin
+        audit.note_command(u_mon.decode(p), longint'(tb_log::cycle));
         model.note_command(u_mon.decode(p), longint'(tb_log::cycle));
         for (int r = 0; r < MaxRanks; r++) begin
           if (!dfi_cs_n[p][r] && dfi_act_n[p] && dfi_address[p][16:14] == 3'b110 &&
@@ -299,6 +302,7 @@ module tb_top;
     rng           = new(64'(seed) * 64'd7919);
     map           = new();
     model         = new(map);
+    audit         = new(model);
     traffic       = new(64'(seed) * 64'd104729 + 64'd3, model);
     apb           = new(apb_vif);
     foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
