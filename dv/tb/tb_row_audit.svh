@@ -56,9 +56,11 @@ endclass
 class tb_row_audit;
   tb_ref_model model;
 
-  // Window around a command in which the CAS commands give the mode
-  int          mode_before = 16;
-  int          mode_after  = 4;
+  // Reach of the CAS commands that give the mode of a command
+  int          mode_reach  = 8;
+
+  // Urgent work counts against an ACT once it entered this long before
+  int          urgent_lead = 16;
 
   // Distance from a class threshold within which the level is unsure
   int          level_margin = 16;
@@ -117,21 +119,25 @@ class tb_row_audit;
   // Levels and mode
   // ===========================================================================
 
+  // The mode of a command is sure when the last CAS up to it and the first
+  // CAS from it, both within mode_reach cycles, have the same direction. A
+  // queued urgent read turns the mode from the next bundle, before its own
+  // RD, so the CAS seen before a command alone can show a mode already left.
   function tb_mode_e mode_at(longint cycle, output bit sure);
-    int reads;
-    int writes;
-    reads  = 0;
-    writes = 0;
-    for (int i = cas_cycles.size() - 1; i >= 0 && cas_cycles[i] >= cycle - mode_before; i--) begin
-      if (cas_cycles[i] > cycle + mode_after) continue;
-      if (cas_writes[i]) writes++;
-      else reads++;
+    int earlier;
+    int later;
+    earlier = -1;
+    later   = -1;
+    for (int i = cas_cycles.size() - 1; i >= 0 && cas_cycles[i] >= cycle - mode_reach; i--) begin
+      if (cas_cycles[i] > cycle + mode_reach) continue;
+      if (cas_cycles[i] >= cycle) later = int'(cas_writes[i]);
+      else if (earlier < 0) earlier = int'(cas_writes[i]);
     end
-    sure = (reads + writes >= 2);
-    if (reads != 0 && writes != 0) return ModeTurning;
-    if (reads != 0) return ModeRead;
-    if (writes != 0) return ModeWrite;
-    return ModeIdle;
+    sure = (earlier >= 0 && earlier == later);
+    if (earlier >= 0 && later >= 0 && earlier != later) return ModeTurning;
+    if (earlier < 0 && later < 0) return ModeIdle;
+    if (earlier < 0) return later ? ModeWrite : ModeRead;
+    return earlier ? ModeWrite : ModeRead;
   endfunction
 
   // Aged once the age reaches the threshold. The entry of a write into its
@@ -387,14 +393,13 @@ class tb_row_audit;
     entry.close     = cycle;
     entry.all_banks = all_banks;
     entry.mode_act  = mode_at(entry.act, sure);
-    entry.mode_close = mode_at(cycle, entry.mode_sure);
     row_requests(rank, bg, ba, entry.row, cycle, entry.reqs);
     closes++;
     if (all_banks) begin
       prea_waiting[rank].push_back(entry);
       return;
     end
-    entry.bank_urgent = bank_has_urgent(rank, bg, ba, entry.row, entry.act);
+    entry.bank_urgent = bank_has_urgent(rank, bg, ba, entry.row, entry.act - urgent_lead);
     waiting[bank] = entry;
   endfunction
 
@@ -418,6 +423,7 @@ class tb_row_audit;
   endfunction
 
   function void finish_prea(tb_row_close entry, string next);
+    entry.mode_close = mode_at(entry.close, entry.mode_sure);
     if (near_alert(entry)) count(entry, "PREA in an alert recovery");
     else if (next == "CmdRef") count(entry, "PREA before REF");
     else if (next == "ACT") count(entry, "PREA with no maintenance command before the next ACT");
@@ -450,6 +456,7 @@ class tb_row_audit;
     bit        sure;
     bit        off_mode;
     string     cause;
+    entry.mode_close = mode_at(entry.close, entry.mode_sure);
     if (near_alert(entry)) begin
       count(entry, "PRE in an alert recovery");
       return;
@@ -493,15 +500,31 @@ class tb_row_audit;
       count(entry, "PRE, requests of the row on both sides of the rule (unsure)");
     end else if (off_mode && entry.mode_act != ModeTurning && entry.mode_act != ModeIdle &&
                  entry.mode_act != (hit.write ? ModeWrite : ModeRead)) begin
-      if (entry.bank_urgent && hit.level != LevelUrgent && hit.level != LevelAgedUrgent)
-        count(entry, "ACT of the other direction in a bank with urgent work");
-      else count(entry, "ACT of the other direction, closed for a miss of the mode");
+      if (entry.bank_urgent && urgent_free(entry)) begin
+        count(entry, $sformatf("ACT of the other direction in a bank with urgent work%s",
+                               act_sure(entry) ? "" : " (unsure)"));
+        if (act_sure(entry)) fault(entry);
+      end else count(entry, "ACT of the other direction, closed for a miss of the mode");
     end else if (off_mode) begin
       count(entry, "mode turned before the CAS, closed for a miss of the new mode");
     end else begin
       count(entry, $sformatf("higher-class miss, %s row of %s", miss.write ? "write" : "read",
                              hit.write ? "writes" : "reads"));
     end
+  endfunction
+
+  function bit urgent_free(tb_row_close entry);
+    foreach (entry.reqs[i])
+      if (entry.reqs[i].level inside {LevelUrgent, LevelAgedUrgent}) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The mode at the ACT and the levels of the row are certain
+  function bit act_sure(tb_row_close entry);
+    bit sure;
+    void'(mode_at(entry.act, sure));
+    foreach (entry.reqs[i]) if (entry.reqs[i].unsure || entry.reqs[i].partial) sure = 1'b0;
+    return sure;
   endfunction
 
   function void fault(tb_row_close entry);
