@@ -4,10 +4,10 @@
 
 // Class levels of the scheduler, lowest first
 typedef enum int {
-  LevelNormal      = 0,
-  LevelUrgent      = 1,
-  LevelAged        = 2,
-  LevelAgedUrgent  = 3
+  LevelNormal     = 0,
+  LevelUrgent     = 1,
+  LevelAged       = 2,
+  LevelAgedUrgent = 3
 } tb_level_e;
 
 typedef enum int {
@@ -19,79 +19,86 @@ typedef enum int {
 
 // One queued line request as the model sees it at a given cycle
 class tb_row_req;
-  tb_axi_txn txn;
-  bit [29:0] line;
-  bit        write;
-  bit        partial;
-  tb_level_e level;
-  bit        unsure;
-  longint    since;
+  tb_axi_txn        txn;
+  bit        [29:0] line;
+  bit               write;
+  bit               partial;
+  tb_level_e        level;
+  bit               unsure;
+  longint           since;
 
   function string text();
-    return $sformatf("%s line %h level %s%s entered %0d (%s)", write ? "write" : "read", line,
-                     level.name(), unsure ? "?" : "", since, txn == null ? "-" : txn.text());
+    return $sformatf(
+        "%s line %h level %s%s entered %0d (%s)",
+        write ? "write" : "read",
+        line,
+        level.name(),
+        unsure ? "?" : "",
+        since,
+        txn == null ? "-" : txn.text()
+    );
   endfunction
 endclass
 
 // A row closed without a CAS, from its ACT to the first CAS of the next row
 class tb_row_close;
-  int         rank;
-  int         bg;
-  int         ba;
-  int         row;
-  longint     act;
-  longint     close;
-  bit         all_banks;
-  tb_mode_e   mode_act;
-  tb_mode_e   mode_close;
-  bit         mode_sure;
-  bit         bank_urgent;
-  tb_row_req  reqs      [$];
-  longint     next_act  = -1;
-  int         next_row;
-  tb_row_req  next;
-  string      cause;
+  int        rank;
+  int        bg;
+  int        ba;
+  int        row;
+  longint    act;
+  longint    close;
+  bit        all_banks;
+  tb_mode_e  mode_act;
+  tb_mode_e  mode_close;
+  bit        mode_sure;
+  bit        bank_urgent;
+  tb_row_req reqs        [$];
+  longint    next_act         = -1;
+  int        next_row;
+  tb_row_req next;
+  string     cause;
 endclass
 
 class tb_row_audit;
   tb_ref_model model;
 
   // Reach of the CAS commands that give the mode of a command
-  int          mode_reach  = 8;
+  int          mode_reach                          = 8;
 
   // Urgent work counts against an ACT once it entered this long before
-  int          urgent_lead = 16;
+  int          urgent_lead                         = 16;
 
   // Distance from a class threshold within which the level is unsure
-  int          level_margin = 16;
+  int          level_margin                        = 16;
 
-  int          age_urgent   = 32;
-  bit          checked      = 1'b1;
+  int          age_urgent                          = 32;
+  bit          checked                             = 1'b1;
 
   // Open row and CAS count per bank, 16 per rank
-  bit          open        [32];
-  int          rows        [32];
-  longint      act_cycle   [32];
-  int          cas_count   [32];
+  bit          open             [32];
+  int          rows             [32];
+  longint      act_cycle        [32];
+  int          cas_count        [32];
 
   // Closes waiting for the next ACT and its first CAS, per bank
-  tb_row_close waiting     [32];
+  tb_row_close waiting          [32];
 
   // Closes by PREA waiting for the next command of their rank
-  tb_row_close prea_waiting[2][$];
+  tb_row_close prea_waiting     [ 2]          [$];
 
   // Recent CAS commands, oldest first
-  longint      cas_cycles  [$];
-  bit          cas_writes  [$];
+  longint      cas_cycles       [ $];
+  bit          cas_writes       [ $];
 
   // Last RD per line
-  longint      last_rd     [bit [29:0]];
+  longint      last_rd[bit            [29:0]];
 
   // Results
-  int          causes      [string];
+  int          causes[string];
   int          closes;
   int          faults;
-  tb_row_close examples    [string];
+  tb_row_close examples[string];
 
   function new(tb_ref_model model);
     this.model = model;
@@ -158,12 +165,12 @@ class tb_row_audit;
     longint    lent;
     bit        urgent;
     longint    start;
-    req        = new();
-    req.txn    = txn;
-    req.line   = line;
-    req.since  = txn.t_entry;
-    urgent     = txn.urgent;
-    start      = txn.t_entry;
+    req       = new();
+    req.txn   = txn;
+    req.line  = line;
+    req.since = txn.t_entry;
+    urgent    = txn.urgent;
+    start     = txn.t_entry;
     if (!urgent) begin
       lent = model.lend_time(txn, 0);
       if (lent >= 0 && lent <= cycle) begin
@@ -176,8 +183,8 @@ class tb_row_audit;
       // The age of a lent line is taken from its lend, which the queue may count otherwise
       if (urgent && lent > txn.t_entry) req.unsure = 1'b1;
     end
-    age_level(cycle - start, cycle - start, urgent ? age_urgent : model.age_read, urgent,
-              req.level, req.unsure);
+    age_level(cycle - start, cycle - start, urgent ? age_urgent : model.age_read, urgent, req.level,
+              req.unsure);
     return req;
   endfunction
 
@@ -196,7 +203,7 @@ class tb_row_audit;
       return req;
     end
     foreach (txn.segments[s])
-      if (txn.segments[s].line == line && txn.segments[s].strb != '1) req.partial = 1'b1;
+    if (txn.segments[s].line == line && txn.segments[s].strb != '1) req.partial = 1'b1;
     young = (txn.t_done >= 0) ? cycle - txn.t_done : 0;
     age_level(young, cycle - txn.t_addr, txn.urgent ? age_urgent : model.age_write, txn.urgent,
               req.level, req.unsure);
@@ -204,7 +211,9 @@ class tb_row_audit;
     // A write is lent the class by an urgent read of its line, which the model does not follow
     if (!txn.urgent && model.line_reads.exists(line)) begin
       foreach (model.line_reads[line][i])
-      if (model.open_read(model.line_reads[line][i]) && model.line_reads[line][i].t_entry > txn.t_addr)
+      if (model.open_read(
+              model.line_reads[line][i]
+          ) && model.line_reads[line][i].t_entry > txn.t_addr)
         req.unsure = 1'b1;
     end
     return req;
@@ -217,7 +226,8 @@ class tb_row_audit;
     if (txn.t_done >= 0 && txn.t_done <= cycle) return 1'b0;
     if (last_rd.exists(line) && last_rd[line] >= txn.t_entry) return 1'b0;
     if (model.unwritten.exists(line))
-      foreach (model.unwritten[line][k]) if (model.unwritten[line][k].aw_cycle <= txn.t_entry) return 1'b0;
+      foreach (model.unwritten[line][k])
+      if (model.unwritten[line][k].aw_cycle <= txn.t_entry) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -259,7 +269,7 @@ class tb_row_audit;
 
   // Urgent work queued in a bank for another row
   function bit bank_has_urgent(int rank, int bg, int ba, int row, longint cycle);
-    tb_row_req reqs[$];
+    tb_row_req reqs  [$];
     tb_daddr_t where;
     tb_axi_txn txn;
     foreach (model.open_requests[uid]) begin
@@ -314,15 +324,15 @@ class tb_row_audit;
       end
       CmdRef, CmdSre, CmdMrs, CmdZqcs, CmdZqcl: begin
         while (prea_waiting[rank].size() != 0)
-          finish_prea(prea_waiting[rank].pop_front(), cmd.kind.name());
+        finish_prea(prea_waiting[rank].pop_front(), cmd.kind.name());
       end
       default: ;
     endcase
   endfunction
 
   function void note_cas(tb_cmd_t cmd, int bank, longint cycle);
-    tb_daddr_t   where;
-    bit [29:0]   line;
+    tb_daddr_t where;
+    bit [29:0] line;
     tb_row_close entry;
     cas_count[bank]++;
     cas_cycles.push_back(cycle);
@@ -381,7 +391,9 @@ class tb_row_audit;
     bit          sure;
     int          bank = 16 * rank + 4 * bg + ba;
     if (waiting[bank] != null) begin
-      count(waiting[bank], "PRE, next row closed without a CAS as well");
+      if (waiting[bank].row == rows[bank])
+        count(waiting[bank], "PRE, the same row opened again and closed without a CAS again");
+      else count(waiting[bank], "PRE, next row closed without a CAS as well");
       waiting[bank] = null;
     end
     entry           = new();
@@ -410,8 +422,8 @@ class tb_row_audit;
   function bit near_alert(tb_row_close entry);
     longint recovery = model.alert_recovery_cycles();
     foreach (model.alert_samples[a])
-      if (model.alert_samples[a] + recovery >= entry.act && model.alert_samples[a] <= entry.close + 16)
-        return 1'b1;
+    if (model.alert_samples[a] + recovery >= entry.act && model.alert_samples[a] <= entry.close + 16)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -469,6 +481,15 @@ class tb_row_audit;
       count(entry, "PRE, next row for no known request (scrub)");
       return;
     end
+    // A row opened again by the next ACT of its bank was closed with no miss
+    // waiting, while a request of the row was queued
+    if (entry.next_row == entry.row) begin
+      sure = !miss.unsure && miss.since <= entry.act - urgent_lead;
+      count(entry, $sformatf(
+            "PRE fault: no miss, the same row opened again%s", sure ? "" : " (unsure)"));
+      if (sure) fault(entry);
+      return;
+    end
     if (miss.since > entry.close) begin
       count(entry, "PRE, next row for a request that came later");
       return;
@@ -477,8 +498,8 @@ class tb_row_audit;
     // Every known request of the row must block the PRE for a fault, because
     // any one of them may be the one the ACT was for
     every = 1'b1;
-    any   = 1'b0;
-    sure  = entry.mode_sure && !miss.unsure;
+    any = 1'b0;
+    sure = entry.mode_sure && !miss.unsure;
     off_mode = 1'b1;
     foreach (entry.reqs[i]) begin
       hit = entry.reqs[i];
@@ -501,21 +522,28 @@ class tb_row_audit;
     end else if (off_mode && entry.mode_act != ModeTurning && entry.mode_act != ModeIdle &&
                  entry.mode_act != (hit.write ? ModeWrite : ModeRead)) begin
       if (entry.bank_urgent && urgent_free(entry)) begin
-        count(entry, $sformatf("ACT of the other direction in a bank with urgent work%s",
-                               act_sure(entry) ? "" : " (unsure)"));
+        count(entry, $sformatf(
+              "ACT of the other direction in a bank with urgent work%s",
+              act_sure(
+                  entry
+              ) ? "" : " (unsure)"
+              ));
         if (act_sure(entry)) fault(entry);
       end else count(entry, "ACT of the other direction, closed for a miss of the mode");
     end else if (off_mode) begin
       count(entry, "mode turned before the CAS, closed for a miss of the new mode");
     end else begin
-      count(entry, $sformatf("higher-class miss, %s row of %s", miss.write ? "write" : "read",
-                             hit.write ? "writes" : "reads"));
+      count(entry, $sformatf(
+            "higher-class miss, %s row of %s",
+            miss.write ? "write" : "read",
+            hit.write ? "writes" : "reads"
+            ));
     end
   endfunction
 
   function bit urgent_free(tb_row_close entry);
     foreach (entry.reqs[i])
-      if (entry.reqs[i].level inside {LevelUrgent, LevelAgedUrgent}) return 1'b0;
+    if (entry.reqs[i].level inside {LevelUrgent, LevelAgedUrgent}) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -532,8 +560,18 @@ class tb_row_audit;
     if (!checked) return;
     tb_log::error($sformatf(
                   "row closed without a CAS against the row rules: rank %0d bg %0d ba %0d row %h, ACT %0d, PRE %0d (%s), next ACT %0d row %h",
-                  entry.rank, entry.bg, entry.ba, entry.row, entry.act, entry.close,
-                  mode_text(entry.mode_close), entry.next_act, entry.next_row));
+                  entry.rank,
+                  entry.bg,
+                  entry.ba,
+                  entry.row,
+                  entry.act,
+                  entry.close,
+                  mode_text(
+                      entry.mode_close
+                  ),
+                  entry.next_act,
+                  entry.next_row
+                  ));
     foreach (entry.reqs[i]) $display("       hit %s", entry.reqs[i].text());
     $display("       miss %s", entry.next.text());
   endfunction
@@ -547,17 +585,20 @@ class tb_row_audit;
     waiting_count = 0;
     foreach (waiting[b]) if (waiting[b] != null) waiting_count++;
     foreach (prea_waiting[r]) waiting_count += prea_waiting[r].size();
-    $display("MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end):",
-             name, closes, unused, waiting_count);
+    $display(
+        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end):",
+        name, closes, unused, waiting_count);
     foreach (causes[cause]) $display("MEASURE   %6d  %s", causes[cause], cause);
     foreach (examples[cause]) begin
-      $display("MEASURE   example of %s: rank %0d bg %0d ba %0d row %h, ACT %0d (%s), close %0d (%s), next ACT %0d",
-               cause, examples[cause].rank, examples[cause].bg, examples[cause].ba,
-               examples[cause].row, examples[cause].act, mode_text(examples[cause].mode_act),
-               examples[cause].close, mode_text(examples[cause].mode_close),
-               examples[cause].next_act);
-      foreach (examples[cause].reqs[i]) if (i < 3) $display("MEASURE       hit %s", examples[cause].reqs[i].text());
-      if (examples[cause].next != null) $display("MEASURE       miss %s", examples[cause].next.text());
+      $display(
+          "MEASURE   example of %s: rank %0d bg %0d ba %0d row %h, ACT %0d (%s), close %0d (%s), next ACT %0d",
+          cause, examples[cause].rank, examples[cause].bg, examples[cause].ba, examples[cause].row,
+          examples[cause].act, mode_text(examples[cause].mode_act), examples[cause].close,
+          mode_text(examples[cause].mode_close), examples[cause].next_act);
+      foreach (examples[cause].reqs[i])
+      if (i < 3) $display("MEASURE       hit %s", examples[cause].reqs[i].text());
+      if (examples[cause].next != null)
+        $display("MEASURE       miss %s", examples[cause].next.text());
     end
   endfunction
 endclass
