@@ -586,8 +586,8 @@ class tb_row_audit;
     foreach (waiting[b]) if (waiting[b] != null) waiting_count++;
     foreach (prea_waiting[r]) waiting_count += prea_waiting[r].size();
     $display(
-        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end):",
-        name, closes, unused, waiting_count);
+        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end, %0d faults, %s):",
+        name, closes, unused, waiting_count, faults, checked ? "checked" : "measured only");
     foreach (causes[cause]) $display("MEASURE   %6d  %s", causes[cause], cause);
     foreach (examples[cause]) begin
       $display(

@@ -303,6 +303,7 @@ module tb_top;
     map           = new();
     model         = new(map);
     audit         = new(model);
+    audit.checked = !$test$plusargs("ROW_AUDIT_MEASURE");
     traffic       = new(64'(seed) * 64'd104729 + 64'd3, model);
     apb           = new(apb_vif);
     foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
