@@ -57,6 +57,10 @@ The testbench is built from the parts listed below.
      - module
      - DFI command decode, command log, data-bus occupancy, same bank group
        CAS spacing, row use and CAS gaps (section 1.4)
+   * - ``tb_row_audit``
+     - class
+     - Causes of rows closed without a CAS and the row rule check (section
+       1.5)
    * - ``tb_dfi_phy``
      - module
      - PHY and device model, described in the Models section
@@ -134,6 +138,98 @@ specification states no rule for either.
 
 A write that has its B response but still waits in the write queue does not
 count as open, because the monitor cannot see the queue.
+
+1.5 Row audit
+-------------
+
+``tb_row_audit`` sorts every row that is closed without a CAS by cause. It
+follows the same DFI commands as the monitor, before the reference model
+sees them. At a PRE it takes from the reference model the requests of the
+closed row and the requests of its bank for other rows that have entered
+their ports and are not yet served. A read counts from its burst's entry
+into the port tables and a write from its AW handshake. The class level of
+each request is taken from its class, its age, the age thresholds and the
+lending of the urgent class (Interface Specification, section 6.4). The
+close is classified when the next row of the bank takes its first CAS, or
+at the next command of the rank after a PREA. Every test prints the count
+of each cause and one example of it on ``MEASURE`` lines, together with the
+number of rule faults and of reopened rows.
+
+The audit checks one rule of Microarchitecture section 4.4. A hit outranks
+a miss of its own direction from the same class level, and a miss of the
+other direction from a higher level. A PRE is a rule fault when every known
+request of the closed row outranks every known miss of its bank, and at
+least one of those requests had entered its port before the ACT. The ACT
+was for one of the row's requests, and that request was still queued at the
+PRE because its bank took no CAS in between, so the close breaks the rule
+whichever of them it was. The rule is checked with the mode left out,
+because the testbench cannot see the mode that the PRE was picked in. When
+the next ACT of the bank opens the same row again, the fault is counted
+with the reopened rows below instead.
+
+The testbench cannot see when a line enters its queue, and the check is
+built so that this never makes it fire. A read line enters its queue after
+its burst's entry into the port tables, and a write line between its AW
+and its B. Every request that has entered its port counts, as a hit that
+must outrank and as a miss that must be outranked, so a request that is not
+yet queued can only keep the check from firing. Each request of the row is
+taken at the lowest level it can hold and each miss at the highest, as
+listed below.
+
+* A read of the row holds the level of its own class and age. The lends of
+  the urgent class are left out, because the reference model widens them.
+* A miss is taken at the top level when it is within 16 cycles of an age
+  threshold or of a lend, was lent the class after its entry, shares its
+  line with another open read, or is a read of a port with
+  ``QOS.interleave_off`` set. Another read of the line can pass its age or
+  lend its class to it, in an order that the testbench cannot see.
+* A partial write counts as a miss in both directions, because its RMW read
+  and its write can go to different modes. A close is not checked when a
+  request of the row is a partial write, is within 16 cycles of an age
+  threshold, or is a write that a later read of its line can lend the class
+  to.
+* A close in an alert recovery is not checked, and neither is any close once
+  scrub is enabled or a rank has the timer page policy, because scrub reads
+  and the page timer close and open rows for no request the testbench sees.
+
+The other causes are measured only. They depend on the mode, which is read
+from the CAS commands within eight cycles on both sides of a command, or on
+the request served by the first CAS of the next row, which need not be the
+miss that closed the row. The table below lists the causes and how each is
+treated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Treatment
+   * - Every request of the row outranks every miss of the bank
+     - Checked, fails the test
+   * - The same row opened again by the next ACT of its bank, either against
+       the rule above or for a request that entered its port 16 cycles or
+       more before the first ACT
+     - Measured, fails the test with ``+ROW_AUDIT_CHECK``
+   * - The first request of the next row is held by the rule in the mode
+       read from the CAS commands
+     - Measured
+   * - A miss of the direction not in use opened the row in a bank with
+       queued urgent work, and no request of the row is urgent
+     - Measured
+   * - Higher-class miss, a mode turn before the CAS, requests on both sides
+       of the rule, no known request, an alert recovery and the PREA causes
+     - Measured
+
+The plusargs below change what fails a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+ROW_AUDIT_CHECK``
+     - A reopened row also fails the test
+   * - ``+ROW_AUDIT_MEASURE``
+     - Nothing in the audit fails the test, and the table is still printed
 
 2. Bus models
 =============

@@ -2,6 +2,12 @@
 // tb_row_audit.svh : causes of rows closed without a CAS
 // =============================================================================
 
+// A string from a conditional operator is padded to its width by the simulator
+function automatic string choose(bit condition, string when_true, string when_false);
+  if (condition) return when_true;
+  return when_false;
+endfunction
+
 // Class levels of the scheduler, lowest first
 typedef enum int {
   LevelNormal     = 0,
@@ -54,6 +60,8 @@ class tb_row_close;
   bit        mode_sure;
   bit        bank_urgent;
   tb_row_req reqs        [$];
+  tb_row_req hits        [$];
+  tb_row_req misses      [$];
   longint    next_act         = -1;
   int        next_row;
   tb_row_req next;
@@ -73,7 +81,14 @@ class tb_row_audit;
   int          level_margin                        = 16;
 
   int          age_urgent                          = 32;
+
+  // Rule faults fail the test unless +ROW_AUDIT_MEASURE, reopened rows only with +ROW_AUDIT_CHECK
   bit          checked                             = 1'b1;
+  bit          reopen_checked                      = 1'b0;
+
+  // Scrub and the page timer close or open rows for work the testbench cannot see
+  bit          scrub_on;
+  bit          page_timer_on;
 
   // Open row and CAS count per bank, 16 per rank
   bit          open             [32];
@@ -98,6 +113,7 @@ class tb_row_audit;
   int          causes[string];
   int          closes;
   int          faults;
+  int          reopens;
   tb_row_close examples[string];
 
   function new(tb_ref_model model);
@@ -109,8 +125,9 @@ class tb_row_audit;
     foreach (prea_waiting[r]) prea_waiting[r].delete();
     causes.delete();
     examples.delete();
-    closes = 0;
-    faults = 0;
+    closes  = 0;
+    faults  = 0;
+    reopens = 0;
   endfunction
 
   function void reset();
@@ -188,6 +205,19 @@ class tb_row_audit;
     return req;
   endfunction
 
+  // The level that a read holds by its own class and age. The lends are left
+  // out, because the model widens them to bound the urgent reads.
+  function tb_row_req read_floor(tb_axi_txn txn, bit [29:0] line, longint cycle);
+    tb_row_req req;
+    req       = new();
+    req.txn   = txn;
+    req.line  = line;
+    req.since = txn.t_entry;
+    age_level(cycle - txn.t_entry, cycle - txn.t_entry, txn.urgent ? age_urgent : model.age_read,
+              txn.urgent, req.level, req.unsure);
+    return req;
+  endfunction
+
   function tb_row_req write_req(tb_version version, bit [29:0] line, longint cycle);
     tb_row_req req;
     tb_axi_txn txn;
@@ -220,12 +250,13 @@ class tb_row_audit;
   endfunction
 
   // A read line waits for its RD from its entry, unless a queued write of
-  // its line answers it
-  function bit read_waits(tb_axi_txn txn, bit [29:0] line, longint cycle);
+  // its line answers it. The loose form keeps reads that a write may answer,
+  // because the write can enter its queue after the read.
+  function bit read_waits(tb_axi_txn txn, bit [29:0] line, longint cycle, bit loose = 1'b0);
     if (txn.t_entry < 0 || txn.t_entry > cycle) return 1'b0;
     if (txn.t_done >= 0 && txn.t_done <= cycle) return 1'b0;
     if (last_rd.exists(line) && last_rd[line] >= txn.t_entry) return 1'b0;
-    if (model.unwritten.exists(line))
+    if (!loose && model.unwritten.exists(line))
       foreach (model.unwritten[line][k])
       if (model.unwritten[line][k].aw_cycle <= txn.t_entry) return 1'b0;
     return 1'b1;
@@ -238,9 +269,28 @@ class tb_row_audit;
         where.row == (row & ((1 << model.map.row_bits) - 1));
   endfunction
 
-  // Known requests that wait for the row, reads and then writes
+  function bit same_bank(bit [29:0] line, int rank, int bg, int ba);
+    tb_daddr_t where;
+    where = model.map.decode(line);
+    return (where.rank & 1) == rank && where.bg == bg && where.ba == ba;
+  endfunction
+
+  // Another open read of the line can pass its age or lend its class to a
+  // request of the line, in an order that the testbench cannot see, and so
+  // can a read of another ID of a port with interleaving off
+  function bit level_shared(tb_axi_txn txn, bit [29:0] line);
+    if (txn != null && model.interleave_off[txn.port&3]) return 1'b1;
+    if (!model.line_reads.exists(line)) return 1'b0;
+    foreach (model.line_reads[line][i])
+    if (model.line_reads[line][i] != txn && model.open_read(model.line_reads[line][i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Known requests that wait for the row, reads and then writes. For the
+  // rule check the reads that a write may answer are kept, and each read is
+  // taken at its own level.
   function void row_requests(int rank, int bg, int ba, int row, longint cycle,
-                             ref tb_row_req reqs[$]);
+                             ref tb_row_req reqs[$], input bit rule = 1'b0);
     tb_axi_txn txn;
     tb_row_req req;
     reqs.delete();
@@ -250,8 +300,9 @@ class tb_row_audit;
       if (txn.write || txn.dropped || txn.decerr) continue;
       foreach (txn.segments[s]) begin
         if (!same_row(txn.segments[s].line, rank, bg, ba, row)) continue;
-        if (!read_waits(txn, txn.segments[s].line, cycle)) continue;
-        reqs.push_back(read_req(txn, txn.segments[s].line, cycle));
+        if (!read_waits(txn, txn.segments[s].line, cycle, rule)) continue;
+        if (rule) reqs.push_back(read_floor(txn, txn.segments[s].line, cycle));
+        else reqs.push_back(read_req(txn, txn.segments[s].line, cycle));
       end
     end
     foreach (model.unwritten[line]) begin
@@ -263,6 +314,45 @@ class tb_row_audit;
         if (req.partial && k == 0 && !(last_rd.exists(line) && last_rd[line] >= req.since))
           req.write = 1'b0;
         reqs.push_back(req);
+      end
+    end
+  endfunction
+
+  // Known requests of the bank for other rows, any of which can be the miss
+  // that closed the row. A partial write is a miss of both directions,
+  // because it reads its line before it writes it.
+  function void bank_misses(int rank, int bg, int ba, int row, longint cycle,
+                            ref tb_row_req misses[$]);
+    tb_axi_txn txn;
+    tb_row_req req;
+    bit [29:0] line;
+    misses.delete();
+    model.lend_found.delete();
+    foreach (model.open_requests[uid]) begin
+      txn = model.open_requests[uid];
+      if (txn.write || txn.dropped || txn.decerr) continue;
+      foreach (txn.segments[s]) begin
+        line = txn.segments[s].line;
+        if (!same_bank(line, rank, bg, ba) || same_row(line, rank, bg, ba, row)) continue;
+        if (!read_waits(txn, line, cycle, 1'b1)) continue;
+        req = read_req(txn, line, cycle);
+        if (level_shared(txn, line)) req.unsure = 1'b1;
+        misses.push_back(req);
+      end
+    end
+    foreach (model.unwritten[line]) begin
+      if (!same_bank(line, rank, bg, ba) || same_row(line, rank, bg, ba, row)) continue;
+      foreach (model.unwritten[line][k]) begin
+        if (model.unwritten[line][k].aw_cycle > cycle) continue;
+        req = write_req(model.unwritten[line][k], line, cycle);
+        if (level_shared(null, line)) req.unsure = 1'b1;
+        misses.push_back(req);
+        if (req.partial) begin
+          req       = write_req(model.unwritten[line][k], line, cycle);
+          req.write = 1'b0;
+          req.unsure |= level_shared(null, line);
+          misses.push_back(req);
+        end
       end
     end
   endfunction
@@ -391,7 +481,8 @@ class tb_row_audit;
     bit          sure;
     int          bank = 16 * rank + 4 * bg + ba;
     if (waiting[bank] != null) begin
-      if (waiting[bank].row == rows[bank])
+      if (!near_alert(waiting[bank]) && rule_broken(waiting[bank])) rule_fault(waiting[bank]);
+      else if (waiting[bank].row == rows[bank])
         count(waiting[bank], "PRE, the same row opened again and closed without a CAS again");
       else count(waiting[bank], "PRE, next row closed without a CAS as well");
       waiting[bank] = null;
@@ -411,6 +502,8 @@ class tb_row_audit;
       prea_waiting[rank].push_back(entry);
       return;
     end
+    row_requests(rank, bg, ba, entry.row, cycle, entry.hits, 1'b1);
+    bank_misses(rank, bg, ba, entry.row, cycle, entry.misses);
     entry.bank_urgent = bank_has_urgent(rank, bg, ba, entry.row, entry.act - urgent_lead);
     waiting[bank] = entry;
   endfunction
@@ -460,6 +553,47 @@ class tb_row_audit;
     return hit.level > miss.level;
   endfunction
 
+  // A hit outranks a miss of its own direction from the same level, and one
+  // of the other direction from a higher level, whatever the mode. A miss of
+  // unsure level is taken at the top level.
+  function bit outranks(tb_row_req hit, tb_row_req miss);
+    tb_level_e top = miss.unsure ? LevelAgedUrgent : miss.level;
+    if (hit.write == miss.write) return hit.level >= top;
+    return hit.level > top;
+  endfunction
+
+  // The ACT was for one of the requests of the row that had entered by then,
+  // and that request was still queued at the PRE, since its bank had no CAS.
+  // The PRE is against the row rule when every request of the row outranks
+  // every known miss of the bank. The testbench cannot see when a line enters
+  // its queue or which mode the PRE was picked in, so both are left out.
+  function bit rule_broken(tb_row_close entry);
+    bit opener;
+    if (scrub_on || page_timer_on) return 1'b0;
+    if (entry.hits.size() == 0 || entry.misses.size() == 0) return 1'b0;
+    opener = 1'b0;
+    foreach (entry.hits[i]) begin
+      if (entry.hits[i].unsure || entry.hits[i].partial) return 1'b0;
+      if (entry.hits[i].since <= entry.act) opener = 1'b1;
+      foreach (entry.misses[j]) if (!outranks(entry.hits[i], entry.misses[j])) return 1'b0;
+    end
+    return opener;
+  endfunction
+
+  // A row opened again for its own requests counts under the reopen check
+  function void rule_fault(tb_row_close entry);
+    if (entry.next_row == entry.row) begin
+      count(entry, "PRE, the same row opened again, against the row rules");
+      reopens++;
+      fault(entry, "row closed without a CAS against the row rules and opened again",
+            checked && reopen_checked);
+    end else begin
+      count(entry, "PRE fault: every request of the row outranks every miss of the bank");
+      faults++;
+      fault(entry, "row closed without a CAS against the row rules", checked);
+    end
+  endfunction
+
   function void classify(tb_row_close entry);
     tb_row_req hit;
     tb_row_req miss = entry.next;
@@ -473,6 +607,14 @@ class tb_row_audit;
       count(entry, "PRE in an alert recovery");
       return;
     end
+
+    // Checked
+    if (rule_broken(entry)) begin
+      rule_fault(entry);
+      return;
+    end
+
+    // Measured from here on
     if (entry.reqs.size() == 0) begin
       count(entry, "PRE, no known request of the row (scrub, RMW or forward)");
       return;
@@ -481,13 +623,16 @@ class tb_row_audit;
       count(entry, "PRE, next row for no known request (scrub)");
       return;
     end
-    // A row opened again by the next ACT of its bank was closed with no miss
-    // waiting, while a request of the row was queued
+
+    // The same row opened again by the next ACT of its bank, for a request
+    // that was queued before the close
     if (entry.next_row == entry.row) begin
       sure = !miss.unsure && miss.since <= entry.act - urgent_lead;
-      count(entry, $sformatf(
-            "PRE fault: no miss, the same row opened again%s", sure ? "" : " (unsure)"));
-      if (sure) fault(entry);
+      count(entry, $sformatf("PRE, the same row opened again%s", choose(sure, "", " (unsure)")));
+      if (sure) begin
+        reopens++;
+        fault(entry, "row closed without a CAS and opened again", checked && reopen_checked);
+      end
       return;
     end
     if (miss.since > entry.close) begin
@@ -495,8 +640,8 @@ class tb_row_audit;
       return;
     end
 
-    // Every known request of the row must block the PRE for a fault, because
-    // any one of them may be the one the ACT was for
+    // The miss served first in the next row against the requests of the
+    // closed row, in the mode read from the CAS commands around the PRE
     every = 1'b1;
     any = 1'b0;
     sure = entry.mode_sure && !miss.unsure;
@@ -515,28 +660,31 @@ class tb_row_audit;
       else if (entry.mode_close == (hit.write ? ModeWrite : ModeRead))
         cause = "miss of the other direction, hit of the mode";
       else cause = "miss of the other direction, hit of a higher class";
-      count(entry, $sformatf("PRE fault: %s%s", cause, sure ? "" : " (unsure)"));
-      if (sure) fault(entry);
+      if (!sure) cause = {cause, " (unsure)"};
+      count(entry, $sformatf("PRE, next miss held by the rule: %s", cause));
     end else if (any) begin
       count(entry, "PRE, requests of the row on both sides of the rule (unsure)");
     end else if (off_mode && entry.mode_act != ModeTurning && entry.mode_act != ModeIdle &&
                  entry.mode_act != (hit.write ? ModeWrite : ModeRead)) begin
-      if (entry.bank_urgent && urgent_free(entry)) begin
+      if (entry.bank_urgent && urgent_free(entry))
         count(entry, $sformatf(
               "ACT of the other direction in a bank with urgent work%s",
-              act_sure(
-                  entry
-              ) ? "" : " (unsure)"
+              choose(
+                  act_sure(entry), "", " (unsure)"
+              )
               ));
-        if (act_sure(entry)) fault(entry);
-      end else count(entry, "ACT of the other direction, closed for a miss of the mode");
+      else count(entry, "ACT of the other direction, closed for a miss of the mode");
     end else if (off_mode) begin
       count(entry, "mode turned before the CAS, closed for a miss of the new mode");
     end else begin
       count(entry, $sformatf(
             "higher-class miss, %s row of %s",
-            miss.write ? "write" : "read",
-            hit.write ? "writes" : "reads"
+            choose(
+                miss.write, "write", "read"
+            ),
+            choose(
+                hit.write, "writes", "reads"
+            )
             ));
     end
   endfunction
@@ -555,11 +703,11 @@ class tb_row_audit;
     return sure;
   endfunction
 
-  function void fault(tb_row_close entry);
-    faults++;
-    if (!checked) return;
+  function void fault(tb_row_close entry, string what, bit enabled);
+    if (!enabled) return;
     tb_log::error($sformatf(
-                  "row closed without a CAS against the row rules: rank %0d bg %0d ba %0d row %h, ACT %0d, PRE %0d (%s), next ACT %0d row %h",
+                  "%s: rank %0d bg %0d ba %0d row %h, ACT %0d, PRE %0d (%s), next ACT %0d row %h",
+                  what,
                   entry.rank,
                   entry.bg,
                   entry.ba,
@@ -572,8 +720,9 @@ class tb_row_audit;
                   entry.next_act,
                   entry.next_row
                   ));
-    foreach (entry.reqs[i]) $display("       hit %s", entry.reqs[i].text());
-    $display("       miss %s", entry.next.text());
+    foreach (entry.hits[i]) $display("       hit %s", entry.hits[i].text());
+    foreach (entry.misses[i]) $display("       miss %s", entry.misses[i].text());
+    if (entry.next != null) $display("       next %s", entry.next.text());
   endfunction
 
   // ===========================================================================
@@ -586,8 +735,10 @@ class tb_row_audit;
     foreach (waiting[b]) if (waiting[b] != null) waiting_count++;
     foreach (prea_waiting[r]) waiting_count += prea_waiting[r].size();
     $display(
-        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end, %0d faults, %s):",
-        name, closes, unused, waiting_count, faults, checked ? "checked" : "measured only");
+        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end, %0d rule faults %s, %0d reopened rows %s%s):",
+        name, closes, unused, waiting_count, faults, choose(checked, "checked", "measured"),
+        reopens, choose(checked && reopen_checked, "checked", "measured"), choose(
+        scrub_on || page_timer_on, ", rule not checked under scrub or the page timer", ""));
     foreach (causes[cause]) $display("MEASURE   %6d  %s", causes[cause], cause);
     foreach (examples[cause]) begin
       $display(

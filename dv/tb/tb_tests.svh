@@ -98,6 +98,9 @@ task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit expect_error = 1'
   reg_access(op, expect_error);
   if (addr == RegAlert && !expect_error && data[7:0] >= 2 && data[7:0] <= 18)
     model.alert_window = int'(data[7:0]);
+  if (addr == RegScrub && !expect_error && data[31]) audit.scrub_on = 1'b1;
+  if (addr == RegPage && !expect_error && (data[1:0] == 2'd2 || data[3:2] == 2'd2))
+    audit.page_timer_on = 1'b1;
 endtask
 
 task automatic reg_read_at(bit [11:0] addr, output bit [31:0] data, output longint when,
