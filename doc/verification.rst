@@ -155,24 +155,24 @@ at the next command of the rank after a PREA. Every test prints the count
 of each cause and one example of it on ``MEASURE`` lines, together with the
 number of rule faults and of reopened rows.
 
-The audit checks one rule of Microarchitecture section 4.4. A hit outranks
+The audit tests one rule of Microarchitecture section 4.4. A hit outranks
 a miss of its own direction from the same class level, and a miss of the
 other direction from a higher level. A PRE is a rule fault when every known
 request of the closed row outranks every known miss of its bank, and at
 least one of those requests had entered its port before the ACT. The ACT
 was for one of the row's requests, and that request was still queued at the
 PRE because its bank took no CAS in between, so the close breaks the rule
-whichever of them it was. The rule is checked with the mode left out,
+whichever of them it was. The rule is tested with the mode left out,
 because the testbench cannot see the mode that the PRE was picked in. When
 the next ACT of the bank opens the same row again, the fault is counted
 with the reopened rows below instead.
 
-The testbench cannot see when a line enters its queue, and the check is
+The testbench cannot see when a line enters its queue, and the test is
 built so that this never makes it fire. A read line enters its queue after
 its burst's entry into the port tables, and a write line between its AW
 and its B. Every request that has entered its port counts, as a hit that
 must outrank and as a miss that must be outranked, so a request that is not
-yet queued can only keep the check from firing. Each request of the row is
+yet queued can only keep the test from firing. Each request of the row is
 taken at the lowest level it can hold and each miss at the highest, as
 listed below.
 
@@ -184,15 +184,23 @@ listed below.
   ``QOS.interleave_off`` set. Another read of the line can pass its age or
   lend its class to it, in an order that the testbench cannot see.
 * A partial write counts as a miss in both directions, because its RMW read
-  and its write can go to different modes. A close is not checked when a
+  and its write can go to different modes. A close is not tested when a
   request of the row is a partial write, is within 16 cycles of an age
   threshold, or is a write that a later read of its line can lend the class
   to.
-* A close in an alert recovery is not checked, and neither is any close once
+* A close in an alert recovery is not tested, and neither is any close once
   scrub is enabled or a rank has the timer page policy, because scrub reads
   and the page timer close and open rows for no request the testbench sees.
 
-The other causes are measured only. They depend on the mode, which is read
+The rule faults are measured and do not fail a test by default, because
+the set of known requests is not yet complete. A read is taken as served
+once an RD of its line follows its entry, so a second read of the same line
+that still waits drops out of the misses, and a close for it can be counted
+as a fault. The first CAS of many rows serves no request that the audit
+knows (the "no known request" causes), which shows the same gap. A rule
+fault is thus a lead to trace on the DFI, not a verdict.
+
+The other causes are measured as well. They depend on the mode, which is read
 from the CAS commands within eight cycles on both sides of a command, or on
 the request served by the first CAS of the next row, which need not be the
 miss that closed the row. The table below lists the causes and how each is
@@ -204,7 +212,7 @@ treated.
    * - Cause
      - Treatment
    * - Every request of the row outranks every miss of the bank
-     - Checked, fails the test
+     - Measured, fails the test with ``+ROW_AUDIT_CHECK``
    * - The same row opened again by the next ACT of its bank, either against
        the rule above or for a request that entered its port 16 cycles or
        more before the first ACT
@@ -219,17 +227,8 @@ treated.
        of the rule, no known request, an alert recovery and the PREA causes
      - Measured
 
-The plusargs below change what fails a test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Plusarg
-     - Effect
-   * - ``+ROW_AUDIT_CHECK``
-     - A reopened row also fails the test
-   * - ``+ROW_AUDIT_MEASURE``
-     - Nothing in the audit fails the test, and the table is still printed
+The plusarg ``+ROW_AUDIT_CHECK`` turns the rule faults and the reopened
+rows into errors. The table is printed in every test either way.
 
 2. Bus models
 =============

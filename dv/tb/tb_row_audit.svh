@@ -82,9 +82,8 @@ class tb_row_audit;
 
   int          age_urgent                          = 32;
 
-  // Rule faults fail the test unless +ROW_AUDIT_MEASURE, reopened rows only with +ROW_AUDIT_CHECK
-  bit          checked                             = 1'b1;
-  bit          reopen_checked                      = 1'b0;
+  // Rule faults and reopened rows fail the test only with +ROW_AUDIT_CHECK
+  bit          checked                             = 1'b0;
 
   // Scrub and the page timer close or open rows for work the testbench cannot see
   bit          scrub_on;
@@ -585,8 +584,7 @@ class tb_row_audit;
     if (entry.next_row == entry.row) begin
       count(entry, "PRE, the same row opened again, against the row rules");
       reopens++;
-      fault(entry, "row closed without a CAS against the row rules and opened again",
-            checked && reopen_checked);
+      fault(entry, "row closed without a CAS against the row rules and opened again", checked);
     end else begin
       count(entry, "PRE fault: every request of the row outranks every miss of the bank");
       faults++;
@@ -608,13 +606,13 @@ class tb_row_audit;
       return;
     end
 
-    // Checked
+    // Rule test
     if (rule_broken(entry)) begin
       rule_fault(entry);
       return;
     end
 
-    // Measured from here on
+    // Other causes
     if (entry.reqs.size() == 0) begin
       count(entry, "PRE, no known request of the row (scrub, RMW or forward)");
       return;
@@ -631,7 +629,7 @@ class tb_row_audit;
       count(entry, $sformatf("PRE, the same row opened again%s", choose(sure, "", " (unsure)")));
       if (sure) begin
         reopens++;
-        fault(entry, "row closed without a CAS and opened again", checked && reopen_checked);
+        fault(entry, "row closed without a CAS and opened again", checked);
       end
       return;
     end
@@ -735,10 +733,9 @@ class tb_row_audit;
     foreach (waiting[b]) if (waiting[b] != null) waiting_count++;
     foreach (prea_waiting[r]) waiting_count += prea_waiting[r].size();
     $display(
-        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end, %0d rule faults %s, %0d reopened rows %s%s):",
-        name, closes, unused, waiting_count, faults, choose(checked, "checked", "measured"),
-        reopens, choose(checked && reopen_checked, "checked", "measured"), choose(
-        scrub_on || page_timer_on, ", rule not checked under scrub or the page timer", ""));
+        "MEASURE %s rows closed without a CAS by cause (%0d rows, %0d by the monitor, %0d still open at the end, %0d rule faults, %0d reopened rows, %s%s):",
+        name, closes, unused, waiting_count, faults, reopens, choose(checked, "checked", "measured"
+        ), choose(scrub_on || page_timer_on, ", rule not tried under scrub or the page timer", ""));
     foreach (causes[cause]) $display("MEASURE   %6d  %s", causes[cause], cause);
     foreach (examples[cause]) begin
       $display(

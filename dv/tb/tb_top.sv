@@ -295,18 +295,17 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    stop_at_error        = $test$plusargs("STOP_AT_ERROR");
+    stop_at_error = $test$plusargs("STOP_AT_ERROR");
 
-    dram_cfg             = ddr4_3200();
-    ctrl                 = ctrl_defaults();
-    rng                  = new(64'(seed) * 64'd7919);
-    map                  = new();
-    model                = new(map);
-    audit                = new(model);
-    audit.checked        = !$test$plusargs("ROW_AUDIT_MEASURE");
-    audit.reopen_checked = $test$plusargs("ROW_AUDIT_CHECK");
-    traffic              = new(64'(seed) * 64'd104729 + 64'd3, model);
-    apb                  = new(apb_vif);
+    dram_cfg      = ddr4_3200();
+    ctrl          = ctrl_defaults();
+    rng           = new(64'(seed) * 64'd7919);
+    map           = new();
+    model         = new(map);
+    audit         = new(model);
+    audit.checked = $test$plusargs("ROW_AUDIT_CHECK");
+    traffic       = new(64'(seed) * 64'd104729 + 64'd3, model);
+    apb           = new(apb_vif);
     foreach (master[p]) master[p] = new(axi_vif[p], p, 64'(seed), model);
     foreach (master[p]) begin
       master[p].urgent_bursts = ReadBursts;
