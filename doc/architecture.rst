@@ -1396,6 +1396,17 @@ bank of the rank closed, so power-down is always precharge power-down. The
 hold is released after the last command of the sequence has been granted,
 and the timing checker covers tRFC, tZQCS, tXP and tXS from there.
 
+A forced refresh, and a ZQCS slot taken while urgent work is queued
+(section 5.2), hold a rank whatever it has queued, so a row opened just
+before the hold would be closed by the PREA without a CAS. ``opd_maint``
+therefore raises ``act_fence`` for the rank from ``TIM0.rcd`` / 4 + 4 cycles
+before the interval tick that brings its debt to the postpone limit, or
+before its ZQ timer reaches ``ZQ.interval`` while urgent work is queued.
+The fence stays up until the REF or ZQCS is granted. The scheduler
+registers it and opens no row in the rank while it is up, but CAS and PRE
+go on until the hold. A refresh forced by a lost REF (section 5.1) comes
+without a fence.
+
 5.1 Refresh
 -----------
 

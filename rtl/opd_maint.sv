@@ -38,6 +38,7 @@ module opd_maint
     // Maintenance source
     output opd_mcmd_t                mnt_req_o,
     output logic      [MaxRanks-1:0] mnt_hold_o,
+    output logic      [MaxRanks-1:0] act_fence_o,
     input  logic                     mnt_gnt_i,
 
     // Rank state
@@ -78,6 +79,7 @@ module opd_maint
   logic      [MaxRanks-1:0] enable;
   logic      [MaxRanks-1:0] owed;
   logic      [MaxRanks-1:0] forced;
+  logic      [MaxRanks-1:0] forced_near;
   logic      [MaxRanks-1:0] pull_ok;
   logic      [MaxRanks-1:0] pad_ok;
   logic      [MaxRanks-1:0] room;
@@ -85,6 +87,7 @@ module opd_maint
   logic                     mr3_gnt;
   logic      [MaxRanks-1:0] mr3_write_q;
   logic      [MaxRanks-1:0] zq_due;
+  logic      [MaxRanks-1:0] zq_near;
   logic      [MaxRanks-1:0] tick;
   logic      [MaxRanks-1:0] overrun;
   logic                     overrun_q;
@@ -135,11 +138,13 @@ module opd_maint
         .count_doubt_i(count_doubt[r]),
         .owed_o       (owed[r]),
         .forced_o     (forced[r]),
+        .forced_near_o(forced_near[r]),
         .pull_ok_o    (pull_ok[r]),
         .pad_ok_o     (pad_ok[r]),
         .room_o       (room[r]),
         .sre_wait_o   (sre_wait[r]),
         .zq_due_o     (zq_due[r]),
+        .zq_near_o    (zq_near[r]),
         .tick_o       (tick[r]),
         .pull_reach_o (pull_reach),
         .overrun_o    (overrun[r]),
@@ -161,16 +166,19 @@ module opd_maint
         .replay_busy_i   (replay_busy_i),
         .owed_i          (owed[r]),
         .forced_i        (forced[r]),
+        .forced_near_i   (forced_near[r]),
         .pull_ok_i       (pull_ok[r]),
         .pad_ok_i        (pad_ok[r]),
         .room_i          (room[r]),
         .sre_wait_i      (sre_wait[r]),
         .zq_due_i        (zq_due[r]),
+        .zq_near_i       (zq_near[r]),
         .tick_i          (tick[r]),
         .pull_reach_i    (pull_reach),
         .cmd_o           (rank_cmd[r]),
         .gnt_i           (gnt[r]),
         .hold_o          (mnt_hold_o[r]),
+        .fence_o         (act_fence_o[r]),
         .sleep_o         (rank_sleep_o[r]),
         .self_refresh_o  (rank_self_refresh_o[r]),
         .settled_o       (settled[r]),
@@ -328,7 +336,8 @@ module opd_maint
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt));
 
   a_configured_ranks_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (mnt_hold_o & ~configured) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((mnt_hold_o | act_fence_o) & ~configured) == '0);
 
   a_lp_with_self_refresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

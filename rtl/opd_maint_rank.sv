@@ -31,11 +31,13 @@ module opd_maint_rank
     // Refresh and ZQ demand
     input logic owed_i,
     input logic forced_i,
+    input logic forced_near_i,
     input logic pull_ok_i,
     input logic pad_ok_i,
     input logic room_i,
     input logic sre_wait_i,
     input logic zq_due_i,
+    input logic zq_near_i,
     input logic tick_i,
     input logic [ReachW-1:0] pull_reach_i,
 
@@ -43,6 +45,7 @@ module opd_maint_rank
     output opd_mc_e cmd_o,
     input  logic    gnt_i,
     output logic    hold_o,
+    output logic    fence_o,
 
     // State
     output logic sleep_o,
@@ -509,6 +512,12 @@ module opd_maint_rank
   assign zq_done_o      = gnt_i && (state_q == RankZq);
   assign forfeit_o      = lost_wake;
 
+  // A forced REF, or a ZQCS slot while urgent work waits, holds the rank
+  // whatever it has queued. The scheduler opens no row in the rank from a
+  // few cycles ahead, because a row opened then would be closed by the PREA
+  // before its CAS.
+  assign fence_o        = enable_i && (forced_near_i || (zq_near_i && urgent_pending_i));
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -547,6 +556,14 @@ module opd_maint_rank
 
   a_offer_after_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmd_o != McNone) |-> $past(hold_o));
+
+  a_forced_hold_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == RankAwake) && enable_i && forced_i |-> fence_o);
+
+  a_zq_slot_fenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == RankAwake) && enable_i && zq_slot && cfg_i.pwr.zq_en |-> fence_o);
 
   a_sleep_under_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sleep_o |-> hold_o);

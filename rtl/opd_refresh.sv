@@ -32,11 +32,13 @@ module opd_refresh
     // Refresh and ZQ demand
     output logic                  owed_o,
     output logic                  forced_o,
+    output logic                  forced_near_o,
     output logic                  pull_ok_o,
     output logic                  pad_ok_o,
     output logic                  room_o,
     output logic                  sre_wait_o,
     output logic                  zq_due_o,
+    output logic                  zq_near_o,
     output logic                  tick_o,
     output logic [    ReachW-1:0] pull_reach_o,
     output logic                  overrun_o,
@@ -48,6 +50,9 @@ module opd_refresh
   // Debt runs from -32 to +32 in 4x mode, and the spare count to 63
   localparam int unsigned DebtW = 8;
   localparam int unsigned ZqCountW = IntervalW + 1;
+  localparam int unsigned LeadW = TimW - 1;
+  // Phase rounding of tRCD and the CAS pick of a row just opened
+  localparam logic [LeadW-1:0] LeadMargin = LeadW'(4);
 
   typedef logic signed [DebtW-1:0] debt_t;
 
@@ -97,6 +102,7 @@ module opd_refresh
   logic  [  ReachW-1:0] entry_ahead_q;
   logic  [  ReachW-1:0] entry_ahead;
   logic  [ PeriodW-1:0] tick_left;
+  logic  [   LeadW-1:0] lead_q;
 
   // ===========================================================================
   // Interval and limit by refresh mode
@@ -144,6 +150,15 @@ module opd_refresh
       spare_max_q   <= debt_t'(2) * limit - debt_t'(1);
       over_q        <= limit + debt_t'(1);
       block_floor_q <= limit - debt_t'(1);
+    end
+  end
+
+  // Cycles from an ACT to the last CAS ahead of a hold, in controller cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q <= '1;
+    end else begin
+      lead_q <= LeadW'(cfg_i.tim.rcd >> 2) + LeadMargin;
     end
   end
 
@@ -388,6 +403,16 @@ module opd_refresh
   assign pad_ok_o  = refresh_on && (debt_q > spare_q - pull_limit_q);
   assign pull_ok_o = pad_ok_o && cfg_i.refresh.pull_in;
 
+  // The tick that takes the debt to the limit is known ahead, so new rows
+  // are stopped early enough for their CAS to issue before the hold. A REF
+  // in the meantime only lifts the fence early.
+  always_comb begin
+    forced_near_o = refresh_on && forced_o;
+    if ((debt_q == block_floor_q) && (tick_left < PeriodW'(lead_q))) begin
+      forced_near_o = refresh_on;
+    end
+  end
+
   // Debt of 32 in 4x mode reads as 31
   always_comb begin
     if (debt_q <= debt_t'(0)) begin
@@ -407,6 +432,14 @@ module opd_refresh
   assign zq_due_o  = (zq_count_q != '0) && (zq_count_q >= ZqCountW'(cfg_i.pwr.zq_interval));
   // The count stops at twice the interval so that it never wraps
   assign zq_capped = (zq_count_q >= {cfg_i.pwr.zq_interval, 1'b0});
+
+  // A ZQCS slot is known ahead in the same way
+  always_comb begin
+    zq_near_o = 1'b0;
+    if (zq_on && (cfg_i.pwr.zq_interval != '0)) begin
+      zq_near_o = (zq_count_q + ZqCountW'(lead_q)) >= ZqCountW'(cfg_i.pwr.zq_interval);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,6 +511,18 @@ module opd_refresh
 
   a_forced_is_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) forced_o |-> owed_o);
+
+  a_forced_is_near :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refresh_on && forced_o |-> forced_near_o);
+
+  // Only a lost REF or the debt of an SRE grant forces a REF without a fence
+  a_forced_after_fence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(forced_o) && $past(refresh_on) && !$past(ref_owed_i) |-> $past(forced_near_o));
+
+  a_zq_due_is_near :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    zq_due_o && zq_on && (cfg_i.pwr.zq_interval != '0) |-> zq_near_o);
 
   a_late_is_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

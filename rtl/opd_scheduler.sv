@@ -32,6 +32,7 @@ module opd_scheduler
     input  opd_mcmd_t                               init_cmd_i,
     input  opd_mcmd_t [NumMntSrc-1:0]               mnt_req_i,
     input  logic      [NumMntSrc-1:0][MaxRanks-1:0] mnt_hold_i,
+    input  logic      [ MaxRanks-1:0]               act_fence_i,
     output logic      [NumMntSrc-1:0]               mnt_gnt_o,
     input  logic                                    quiesce_req_i,
     output logic                                    quiesce_ack_o,
@@ -292,11 +293,13 @@ module opd_scheduler
   logic [MaxRanks-1:0] hold_any;
   logic [MaxRanks-1:0] held_q;
   logic [MaxRanks-1:0] held;
+  logic [MaxRanks-1:0] fenced_q;
   logic                stop;
 
   // A rank is closed to queue ACT and CAS from the cycle after a maintenance
   // source raises its hold. Every source raises the hold a cycle ahead of its
   // first command, so the registered hold also covers the rank of a request.
+  // The ACT fence of a rank closes it to ACT alone, ahead of a hold.
   always_comb begin
     hold_any = '0;
     for (int s = 0; s < NumMntSrc; s++) begin
@@ -306,9 +309,11 @@ module opd_scheduler
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      held_q   <= '0;
+      fenced_q <= '0;
     end else begin
-      held_q <= hold_any;
+      held_q   <= hold_any;
+      fenced_q <= act_fence_i;
     end
   end
 
@@ -640,7 +645,8 @@ module opd_scheduler
                && !act_yield[m];
 
       // No other ACT takes a tFAW slot ahead of an urgent read's ACT
-      act_ok[m] = common && ready_i.act[bank] && (!cand_i.urgent_act[rank] || favored) && dir_ok;
+      act_ok[m] = common && !fenced_q[rank] && ready_i.act[bank] &&
+                  (!cand_i.urgent_act[rank] || favored) && dir_ok;
 
       // A row is closed only for a miss that may open its own row next. The
       // miss flag of a candidate can lag the ACT of the previous bundle by a
@@ -1082,6 +1088,10 @@ module opd_scheduler
   a_held_rank_act :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_o.act.valid && !replay_busy_i |-> !held[pick_o.act.daddr.rank]);
+
+  a_fenced_rank_act :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_o.act.valid && !replay_busy_i |-> !fenced_q[pick_o.act.daddr.rank]);
 
   a_pre_any :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pre_valid == (|pre_sel));

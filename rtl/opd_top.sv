@@ -83,6 +83,7 @@ module opd_top
   opd_mcmd_t     [NumMntSrc-1:0]               mnt_req;
   logic          [NumMntSrc-1:0]               mnt_gnt;
   logic          [NumMntSrc-1:0][MaxRanks-1:0] mnt_hold;
+  logic          [ MaxRanks-1:0]               act_fence;
   logic                                        quiesce_req;
   logic                                        quiesce_ack;
   logic                                        upd_hold;
@@ -252,6 +253,7 @@ module opd_top
       .mrs_gnt_i           (mnt_gnt[1]),
       .mnt_req_o           (mnt_req[0]),
       .mnt_hold_o          (mnt_hold[0]),
+      .act_fence_o         (act_fence),
       .mnt_gnt_i           (mnt_gnt[0]),
       .rank_sleep_o        (rank_sleep),
       .rank_self_refresh_o (rank_self_refresh),
@@ -405,6 +407,7 @@ module opd_top
       .init_cmd_i     (init_cmd),
       .mnt_req_i      (mnt_req),
       .mnt_hold_i     (mnt_hold),
+      .act_fence_i    (act_fence),
       .mnt_gnt_o      (mnt_gnt),
       .quiesce_req_i  (quiesce_req),
       .quiesce_ack_o  (quiesce_ack),

@@ -83,6 +83,7 @@ module tb_cmd_queue;
     .init_cmd_i    (init_cmd),
     .mnt_req_i     (mnt_req),
     .mnt_hold_i    (mnt_hold),
+    .act_fence_i   ('0),
     .mnt_gnt_o     (mnt_gnt),
     .quiesce_req_i (quiesce_req),
     .quiesce_ack_o (quiesce_ack),

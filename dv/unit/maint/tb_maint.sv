@@ -45,6 +45,7 @@ module tb_maint;
       .mrs_gnt_i           (1'b0),
       .mnt_req_o           (mnt_req),
       .mnt_hold_o          (mnt_hold),
+      .act_fence_o         (),
       .mnt_gnt_i           (mnt_gnt),
       .rank_sleep_o        (rank_sleep),
       .rank_self_refresh_o (rank_self_refresh),
