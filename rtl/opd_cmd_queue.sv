@@ -313,10 +313,34 @@ module opd_cmd_queue
 
   assign cand_o.hit_rd_prio  = hit_rd_prio;
   assign cand_o.hit_wr_prio  = wq_hit_wr_prio;
-  assign cand_o.miss_rd_bank = rd_miss_bank | wq_miss_rmw;
-  assign cand_o.miss_wr_bank = wq_miss_wr;
-  assign cand_o.miss_rd_prio = miss_rd_prio;
-  assign cand_o.miss_wr_prio = wq_miss_wr_prio;
+
+  // The miss summaries feed the direction rules of both scheduler picks, so
+  // the RMW merge is registered here rather than added to those paths. The
+  // summaries are then two cycles old, and the scheduler compares the fresh
+  // read and write miss candidates of a group directly.
+  logic      [NumBanks-1:0] miss_rd_bank_q;
+  logic      [NumBanks-1:0] miss_wr_bank_q;
+  opd_prio_e [NumBanks-1:0] miss_rd_prio_q;
+  opd_prio_e [NumBanks-1:0] miss_wr_prio_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_rd_bank_q <= '0;
+      miss_wr_bank_q <= '0;
+      miss_rd_prio_q <= {NumBanks{PrioNormal}};
+      miss_wr_prio_q <= {NumBanks{PrioNormal}};
+    end else begin
+      miss_rd_bank_q <= rd_miss_bank | wq_miss_rmw;
+      miss_wr_bank_q <= wq_miss_wr;
+      miss_rd_prio_q <= miss_rd_prio;
+      miss_wr_prio_q <= wq_miss_wr_prio;
+    end
+  end
+
+  assign cand_o.miss_rd_bank = miss_rd_bank_q;
+  assign cand_o.miss_wr_bank = miss_wr_bank_q;
+  assign cand_o.miss_rd_prio = miss_rd_prio_q;
+  assign cand_o.miss_wr_prio = miss_wr_prio_q;
 
   assign rank_pending_o      = rd_rank_busy | wq_rank_busy;
   assign urgent_pending_o    = rd_urgent_any | wq_urgent_any;

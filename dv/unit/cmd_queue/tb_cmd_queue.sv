@@ -600,6 +600,10 @@ module tb_cmd_queue;
   logic      [NumBanks-1:0] exp_miss_wr;
   opd_prio_e [NumBanks-1:0] exp_miss_rd_prio;
   opd_prio_e [NumBanks-1:0] exp_miss_wr_prio;
+  logic      [NumBanks-1:0] pipe_miss_rd;
+  logic      [NumBanks-1:0] pipe_miss_wr;
+  opd_prio_e [NumBanks-1:0] pipe_miss_rd_prio;
+  opd_prio_e [NumBanks-1:0] pipe_miss_wr_prio;
 
   function automatic opd_prio_e higher(opd_prio_e a, opd_prio_e b);
     return (a > b) ? a : b;
@@ -663,10 +667,15 @@ module tb_cmd_queue;
     exp_hit_wr       <= hit_wr;
     exp_rd_prio      <= rd_prio;
     exp_wr_prio      <= wr_prio;
-    exp_miss_rd      <= miss_rd;
-    exp_miss_wr      <= miss_wr;
-    exp_miss_rd_prio <= miss_rd_prio;
-    exp_miss_wr_prio <= miss_wr_prio;
+    // The command queue registers the miss summaries once more
+    pipe_miss_rd      <= miss_rd;
+    pipe_miss_wr      <= miss_wr;
+    pipe_miss_rd_prio <= miss_rd_prio;
+    pipe_miss_wr_prio <= miss_wr_prio;
+    exp_miss_rd       <= pipe_miss_rd;
+    exp_miss_wr       <= pipe_miss_wr;
+    exp_miss_rd_prio  <= pipe_miss_rd_prio;
+    exp_miss_wr_prio  <= pipe_miss_wr_prio;
   end
 
   function automatic void check_hit_summary();
