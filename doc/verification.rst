@@ -2267,8 +2267,9 @@ The tests are listed in the table below.
      - Two ranks in 2x or 4x mode, tREFI 12480 nCK, pull-in on,
        ``ALERT.window`` 12, rank 1 busy. In every second round a REF of
        rank 0 that its device executes is first lost to an alert from
-       rank 1. Once the device count owes extras, the SRE of rank 0
-       carries a parity error.
+       rank 1, and the REF that repays it is awaited, because an entry
+       that still owes it takes it just before the SRE. Once the device
+       count owes extras, the SRE of rank 0 carries a parity error.
        Self-refresh stays enabled, so the rank enters again after the
        recovery, and is woken 100 to 600 cycles later. Rounds until two
        ignored SREs at a device count that owes extras were followed by an
@@ -2495,7 +2496,7 @@ listed in the table below.
    * - ``lost_sre_odd_2x``, ``lost_sre_odd_4x``
      - 1
      - Pass
-     - Six rounds each. In two of each the device ignored the SRE at a
+     - Four rounds each. In two of each the device ignored the SRE at a
        count that owed extras, owed them at the next entry and got them
        after its SRX
    * - ``lost_ref_blocked_2x``

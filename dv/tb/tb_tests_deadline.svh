@@ -660,11 +660,11 @@ endtask
 // =============================================================================
 
 // The device ignores an SRE at a REF count that owes extras in the mode. In
-// every second round a REF of rank 0 replayed after an alert from rank 1
-// first puts the device count one ahead of the controller count, so the
-// case also arises when the controller times its SRE by its own count. Self-refresh stays enabled
-// after the lost SRE, and the device model fails the extras that the next
-// real entry owes and does not get.
+// every second round a REF of rank 0 executed by its device is lost to an
+// alert from rank 1, which leaves the count in doubt, so the controller no
+// longer holds its SRE for a whole count. Self-refresh stays enabled after
+// the lost SRE, and the device model fails the extras that the next real
+// entry owes and does not get.
 task automatic test_lost_sre_odd(int mode);
   /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
@@ -676,6 +676,7 @@ task automatic test_lost_sre_odd(int mode);
   int                  rounds;
   int                  aimed;
   int                  interval;
+  int                  count_at_enable;
   int                  count_at_lost;
   int                  since_wake;
   int                  counted;
@@ -705,10 +706,23 @@ task automatic test_lost_sre_odd(int mode);
     random_pace(10, 70);
     run_random_for(4'b1111, rng.range(100, interval), 6);
 
-    // In every second round one replayed REF. The ignored SRE then waits
-    // for a device count that owes extras.
+    // In every second round one lost REF. The ignored SRE then waits for a
+    // device count that owes extras.
     rank_traffic_on(pages, 1);
-    if (rounds % 2 == 0) lose_ref(room_wait_intervals() * interval, alerts, lost);
+    if (rounds % 2 == 0) begin
+      counted = u_phy.cmd_count(0, CmdRef);
+      lose_ref(room_wait_intervals() * interval, alerts, lost);
+
+      // The lost REF is owed again, and the rank issues it at a later
+      // interval tick. Waiting for it keeps it out of the entry, which would
+      // otherwise take it just before its SRE.
+      waited = 0;
+      while (u_phy.cmd_count(0, CmdRef) < counted + 2 && waited < room_wait_intervals() * interval)
+      begin
+        @(posedge clk);
+        waited++;
+      end
+    end
     wait_ref_settled(0, model.rfc_cycles + 32, 4 * interval);
     for (int step = 0; step < 2 * mode && u_phy.rank[0].fgr_refs % mode == 0; step++) begin
       counted = u_phy.cmd_count(0, CmdRef);
@@ -719,6 +733,7 @@ task automatic test_lost_sre_odd(int mode);
       end
       wait_ref_settled(0, model.rfc_cycles + 32, 4 * interval);
     end
+    count_at_enable = u_phy.rank[0].fgr_refs;
     lose_sre(1'b0, 1'b1, alerts, sre_cycle, lost, executed);
     if (sre_cycle < 0) begin
       alert_stop_traffic();
@@ -731,8 +746,8 @@ task automatic test_lost_sre_odd(int mode);
     if (waited < 0) tb_log::error($sformatf("round %0d: rank 0 never reported sleep", rounds));
     owes       = u_phy.rank[0].sre_owes;
     since_wake = refs_since_wake(0);
-    $display("RESULT round %0d: SRE ignored at device count %0d, next SRE after %0d REF since the recovery at device count %0d, device owes extras %0d",
-             rounds, count_at_lost, since_wake, u_phy.rank[0].fgr_refs, owes);
+    $display("RESULT round %0d: SRE enabled at device count %0d, ignored at %0d, next SRE after %0d REF since the recovery at device count %0d, device owes extras %0d",
+             rounds, count_at_enable, count_at_lost, since_wake, u_phy.rank[0].fgr_refs, owes);
     if (lost && !executed && count_at_lost % mode != 0 && owes) aimed++;
 
     // Wake, and the extras are due within one interval of the SRX
