@@ -1171,8 +1171,9 @@ group.
 Rows are opened and closed for work that the mode can use. Each queue also
 reports, for every bank, whether it holds a miss that its miss pick can take
 and the highest class among those misses (``miss_rd_prio`` for the read queue
-and the RMW reads, ``miss_wr_prio`` for the writes), registered like the hit
-summaries. A miss of class c of the direction not in use opens no row in a
+and the RMW reads, ``miss_wr_prio`` for the writes). The command queue
+registers them once more after merging the RMW reads, which keeps the merge
+off the paths of both picks, so they are two cycles old. A miss of class c of the direction not in use opens no row in a
 bank where a miss of the current mode of class c or above waits, because
 that miss would close the row again before its CAS. For the same reason it
 opens no row in a bank that holds queued urgent work, unless it is of the
