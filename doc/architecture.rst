@@ -3920,11 +3920,12 @@ commit 1550bb2 with eight threads and nothing else on the machine (3.4 to
 41.4 minutes each).
 ``opd_axi_wr_split`` and ``opd_wr_path`` ran on a copy of commit a6a1582
 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit df2920c.
-The RTL of every unit but ``opd_rd_queue``, ``opd_wr_queue`` and
-``opd_cmd_queue`` is that of the current commit. Those three changed after
-2774ab9 with the burst-age order of the read queue (section 4.4), which in
-``opd_wr_queue`` only ties off the move port of the shared age matrix, and
-have not been laid out since. The package constant
+The RTL of every unit but ``opd_rd_queue``, ``opd_wr_queue``,
+``opd_cmd_queue``, ``opd_scheduler`` and ``opd_maint`` is that of the current
+commit. The first four changed after 2774ab9 with the burst-age order of the
+read queue, the miss summaries and the bank restraint (section 4.4), and
+``opd_maint`` after 1550bb2 with the REF fence (section 5). None of them has
+been laid out since. The package constant
 that changed after a6a1582, the reorder-buffer reserve, is read only by
 ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs on
 a6a1582 and df2920c ran top-level Verilator builds, one at a time, and

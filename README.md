@@ -42,7 +42,11 @@ The items below are built and run in the top-level tests.
   to older reads of their ID and to the writes those reads wait for, and may
   take R between two lines of a burst of another ID, normal or a younger
   urgent one, which resumes afterwards. Rows are kept for the queued hits of
-  their class, and a write slot opens only when an aged write can go ahead.
+  their class, a miss of the direction not in use neither opens nor closes a
+  row in a bank where misses of the mode's direction of its class or above
+  wait,
+  no row is opened in a rank in the few cycles before its forced REF, and a
+  write slot opens only when an aged write can go ahead.
 - Timing checker for every rank, bank-group and bank rule loaded from
   registers, proved never early with SymbiYosys at small timing values.
 - (72,64) SECDED Hsiao code with correction, SLVERR and RUSER poison on
@@ -87,20 +91,20 @@ known issues).
 | Idle page-hit read, AR to read command | 4 cycles | 4 cycles | `make test` (`idle_latency`) |
 | Last DFI data beat to first R beat | 3 cycles | 3 cycles | `make test` (`idle_latency`) |
 | Closed-bank read penalty | tRCD in cycles (6) | 6 cycles | `make test` (`idle_latency`) |
-| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 87 cycles (6 seeds, at most 70, 70, 74, 87, 73 and 78; data bus 17.4% to 19.1% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
+| Urgent read, AR to last R, DDR4-3200, refresh on, closed and open pages, three ports writing random lines | 128 cycles outside a refresh | 91 cycles (6 seeds, at most 69, 70, 74, 75, 91 and 73; data bus 17.1% to 19.2% busy, 42.6% to 43.8% with the writes alone) | `make test` (`urgent_bound`) |
 | Urgent read across a CA-parity alert recovery, `urgent_bound` load with 8 alerts | 128 cycles plus the recovery term of specification section 6.4 (95 cycles at `ALERT.window` 8) | 117 and 152 cycles on seeds 1 and 2, least margin 106 and 71 cycles against each read's bound | `make test` (`alert_urgent`) |
 | Sequential two-port read occupancy, 20 refresh intervals | 90% | 96.9% in one rank, 92.2% with one stream per rank | `make test` (`seq_bw`) |
-| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 89.1% and 89.8% (2 seeds) | `make test` (`rand_bw`) |
+| Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 91.7% and 91.6% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing, picks in burst-age order | proof | proved by k-induction, 4 entries, with the assumptions of the known issues; the age matrix's insertion and move rules proved on 6 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL and testbench at `-O2`, six runs at a time beside `make synth`: 288 passed and the 8 known failures failed (`urgent_mix` seeds 15, 17 and 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes with worst margins of 59, 61 and 71 cycles, and passed on the RTL before the burst-age order as well (33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit bench of the command queue passed on the current RTL (`cmd_queue` 35 runs); `axi_port` 12, `bank_timing` 16 and `maint` 32 passed on earlier RTL of the units they test, which is unchanged | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +295.4 ps, 0 failing endpoints, 1,263,852 cells, 159,406 um2, on commit 45c7f6d (the current RTL), 66 minutes of synthesis with six threads beside a run of the test list and helper builds, peak 5.1 GB | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +334.0 ps, from `opd_alert_replay` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +295.4 ps, in the read queue of `opd_cmd_queue`, on commit 45c7f6d (the current RTL) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler`, `opd_wr_queue` and `opd_rd_queue` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_queue` and `opd_refresh` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run here on the current RTL and testbench. The project's CI run of commit 2ca7fac (the row guards and the park stack) passed in 1,768 s, on a machine whose cores are not known here | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, from two sets of runs (no single `syn/check_pnr.py` run covers all 17). 14 of them are on RTL that is unchanged on the current commit. `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue` have changed since their layouts on commit 2774ab9 (the burst-age order of the read queue, and in `opd_wr_queue` only the tie-off of the new move port of the shared age matrix) and were not laid out again. The units with the row guards and the park stack, on commit 2774ab9, one at a time: `opd_scheduler` (+18.4 ps at WC, hold +22.0 ps at WC and +16.6 ps at BC, 12.5 GB), `opd_wr_queue` (+127.8 ps, hold +40.0 and +7.9 ps, 17.4 GB), `opd_rd_queue` (+112.6 ps, hold +26.6 and +9.9 ps, 13.1 GB) and `opd_cmd_queue` (+65.1 ps, hold +12.7 and +10.9 ps, 17.0 GB) with eight threads and nothing else on the machine, and `opd_rob` (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, from two sets of runs (no single `syn/check_pnr.py` run covers all 17). 12 of them are on RTL that is unchanged on the current commit. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue` and `opd_scheduler` have changed since their layouts on commit 2774ab9 (the burst-age order of the read queue, the miss summaries and the bank restraint), and `opd_maint` since its layout on commit 1550bb2 (the REF fence); none of them was laid out again. The units with the row guards and the park stack, on commit 2774ab9, one at a time: `opd_scheduler` (+18.4 ps at WC, hold +22.0 ps at WC and +16.6 ps at BC, 12.5 GB), `opd_wr_queue` (+127.8 ps, hold +40.0 and +7.9 ps, 17.4 GB), `opd_rd_queue` (+112.6 ps, hold +26.6 and +9.9 ps, 13.1 GB) and `opd_cmd_queue` (+65.1 ps, hold +12.7 and +10.9 ps, 17.0 GB) with eight threads and nothing else on the machine, and `opd_rob` (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea, before the row guards and the park stack (not run on the current RTL), all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -118,29 +122,34 @@ they run and report without failing the suite.
 - For some reads the testbench takes the entry into the port tables 13 to
   42 cycles after the cycle in which the RTL enters the burst, which makes
   the bound of those reads longer than the specification's.
-- `urgent_mix` seeds 15, 17 and 27 fail the urgent bound of section 6.4,
-  by 114, 13 and 18 cycles. Seed 27 comes from a scan of 30 further seeds
-  (28 passed) and failed on the RTL before the burst-age order as well, by
-  116 cycles. Seeds 15 and 17 passed on that RTL with margins of 26 and 16
-  cycles and fail since. Traced on seeds 15 and 27: the lines of the older
-  reads of the urgent read's ID, lent the urgent class, and in seed 27 the
-  urgent read's own line, reached the read queue 150 to 290 cycles after
-  their AR, a few lines at a time, so with closed pages a row of one burst
-  is opened again for each few lines (row 0x5afe of seed 27 five times).
-  Why the lines enter the queue so late was not traced. In seed 15, three
-  rows opened for lent lines in the cycles before a REF drain began were
-  closed by its PREA without a CAS and opened again after tRFC, which the
-  REF term of the bound does not count. The design has not been changed for
-  these. Seed 11, which failed because the read queue ordered its entries by
-  the cycle they entered it, passes.
-- Across `urgent_mix` 9.8% to 11.3% of the rows opened are closed again
-  without a CAS, and 11.6% and 11.9% in `rand_bw`. The tests report this
-  and do not check it. One cause is traced (`rand_bw` seed 1): in write mode a normal
-  write miss closes a row opened for a normal read, and the read miss, of
-  the direction not in use, opens the same row again once the bank is ready,
-  because the ACT restraint compares only the read and write miss candidates
-  of the bank group, and the write queue then offers a miss of another
-  bank. The row went through three ACTs before its CAS. Not mended.
+- `urgent_mix` seed 27 fails the urgent bound of section 6.4 by 23 cycles
+  (the urgent read 267 cycles from its entry against 244, B_old 96). The
+  seed comes from a scan of 30 further seeds on the first form of the
+  burst-age order, in which seeds 27 and 29 failed. On the RTL before the
+  burst-age order seed 27 failed by 116 cycles. The listed seeds pass with margins of 5 to 57 cycles (seed 17
+  5 cycles). Traced on seeds 27, 15, 17 and 12 with scratch prints of the
+  port: the older reads of the urgent read's ID, lent the urgent class, get
+  only the 12 reorder-buffer lines kept for urgent lines, because the
+  normal lines of other IDs hold the other 20, and a line comes back only
+  when it leaves on R in order. From the grant of a line to its slot coming
+  free took 40 to 82 cycles at the median (in seed 27, 28 cycles to its
+  data at the median and 61 at most), so the lent lines pass at about 4 cycles a line
+  while B_old counts 2, and with closed pages every group of lines opens
+  its row again. Section 6.4 sizes the reserve on the urgent round trip to
+  keep R at its rate, which these round trips do not meet, so the bound
+  does not hold for older reads of more than 12 lines in such a load. The
+  design has not been changed for it.
+- Across `urgent_mix` 8.2% to 11.4% of the rows opened are closed again
+  without a CAS, and 8.6% and 9.1% in `rand_bw` (11.6% and 11.9% before the
+  bank restraint). Rows closed by a PREA without a CAS fell from 26 to 60
+  per `urgent_mix` seed to 7 to 25 with the REF fence. The tests report
+  these counts and the row audit of the testbench gives their causes, and
+  neither checks them. About 70% of those in `urgent_mix` seed 10, counted
+  before the REF fence, are a row opened for one direction and closed by the other after the mode
+  turned between its ACT and its CAS. In `rand_bw` 31 and 24 rows are closed and then
+  opened again for the same row, for example a write of the idle direction
+  opens a row in read mode, a read miss that arrives afterwards closes it,
+  and the write opens it again once write mode begins.
 - A normal read misses its bound of section 6.4 in `bound_mix_rand` seeds
   4, 5, 7, 17 and 19 (by 19 to 437 cycles), found by a scan of 20 further
   seeds and run again with the current testbench. Each of them draws
@@ -168,10 +177,10 @@ they run and report without failing the suite.
   `urgent_preempt_load` and `urgent_preempt_aged` check that no write picked
   after the urgent read's first pick delays its RD, and pass now that a new
   read counts in the read level in the cycle of its CAM as well.
-- Release 1.0 is not declared. The urgent read bound misses of
-  `urgent_mix` seeds 15, 17 and 27 and the normal read bound misses of
-  `bound_mix_rand` are missed targets. `opd_rd_queue`, `opd_wr_queue` and
-  `opd_cmd_queue` have changed since their layouts. `make netlist`, the
+- Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
+  seed 27 and the normal read bound misses of `bound_mix_rand` are missed
+  targets. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue`, `opd_scheduler`
+  and `opd_maint` have changed since their layouts. `make netlist`, the
   mutants, the coverage build and `.ci/run` have not run here on the
   current RTL. `opd_rob`,
   `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were laid out
