@@ -1004,14 +1004,16 @@ earlier run in which they were written, on older RTL.
        grant was changed, with 18, so this seed does not show the fault at
        the product sizes
    * - ``bound_mix_rand`` seeds 1 and 2
-     - Fail (known issue)
-     - Normal reads over their bound, by up to 803 and 731 cycles. The R
-       channel of the port of each of these two reads carried beats in
-       less than a quarter of its counted cycles. Writes least margin 1094
-       and 969
+     - Pass
+     - Normal reads least margin 1004 and 1023, writes 1069 and 999
    * - ``bound_mix_rand`` seed 3, reset ``AGE`` values
      - Pass
-     - Normal reads least margin 766, writes 2380
+     - Normal reads least margin 1703, writes 2171
+   * - ``bound_mix_rand`` seeds 4, 5, 7, 17 and 19
+     - Fail (known issue)
+     - Normal reads over their bound, least margin -844, -1581, -443, -2849
+       and -529 cycles. Every one of these seeds draws ``SCHED.drain_min``
+       1 or 2
    * - ``bound_mix_backlog`` seeds 1 and 2, ``bound_mix_backlog_2r`` seeds
        1 and 2
      - Fail (known issue)
@@ -4019,18 +4021,21 @@ the table below.
      - Read A at most 120 cycles from its entry against a bound of 270, the
        setup reached in 4 of 4 rounds of each seed. On the RTL before the
        park stack, 317 and 318 cycles in every round
-   * - ``urgent_mix`` seeds 4, 7, 10, 12, 13, 15, 16 and 17
+   * - ``urgent_mix`` seeds 4, 7, 10, 11, 12, 13, 15, 16 and 17
      - Pass
-     - Least urgent margin 42, 8, 46, 5, 13, 26, 25 and 16 cycles. On the
-       RTL before the row guards and the park stack, seeds 7, 10, 12, 13,
-       16 and 17 failed by 2, 43, 56, 34, 98 and 31 cycles, with ``B_old``
-       of 58 to 184 beats, and seeds 4 and 15 passed with 8 and 0 cycles
-       to spare
-   * - ``urgent_mix`` seed 11
-     - Fail
-     - The urgent read of port 1 ID 0 took 328 cycles against 308, and the
-       older read of its ID (31 lines) ended 326 cycles after the urgent
-       entry (known issue). It passed on the RTL before the row guards
+     - Least urgent margin 28, 57, 56, 54, 23, 52, 47, 57 and 5 cycles. On
+       the RTL before the row guards and the park stack, seeds 7, 10, 12,
+       13, 16 and 17 failed by 2 to 98 cycles. Seed 11 failed before the
+       burst-age order of the read queue (328 cycles against 308), seeds 15
+       and 17 failed with that order before the REF fence (by 114 and 13
+       cycles), and seeds 4 and 12 with the bank restraint before the REF
+       fence (by 54 and 11 cycles)
+   * - ``urgent_mix`` seed 27
+     - Fail (known issue)
+     - An older read of the urgent read's ID, lent the class, ends past the
+       bound of the urgent read, which takes 267 cycles against 244 (least
+       margin -23). Its lines wait for the 12 reorder-buffer lines kept for
+       urgent lines (README, known issues)
 
 Before the lend to the older read of the line, ``rand_ids`` seeds 1 and 2,
 ``irq_counters`` and ``alert_mid_ids`` seed 3 failed the urgent bound. In

@@ -151,8 +151,8 @@ they run and report without failing the suite.
   opens a row in read mode, a read miss that arrives afterwards closes it,
   and the write opens it again once write mode begins.
 - A normal read misses its bound of section 6.4 in `bound_mix_rand` seeds
-  4, 5, 7, 17 and 19 (by 19 to 437 cycles), found by a scan of 20 further
-  seeds and run again with the current testbench. Each of them draws
+  4, 5, 7, 17 and 19 (least margins -443 to -2,849 cycles), found by a scan
+  of 20 further seeds and run again with the current testbench. Each of them draws
   `SCHED.drain_min` 1 or 2, and every passing seed of the scan 4 to 8.
   Seeds 4, 5 and 7 fail on the RTL before the burst-age order as well. The
   normal read bound has no term that depends on `SCHED.drain_min`, and the
