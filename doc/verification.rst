@@ -2384,7 +2384,10 @@ The tests are listed in the table below.
        SRE, and one REF of rank 0 is executed by its device and lost to an
        alert. Further SREs of rank 0 are then lost, each executed or
        ignored at random, until none comes for the postpone limit plus four
-       idle intervals (at most 16 entries). Rank 0 is then busy as long
+       idle intervals (at most 16 entries a run). An SRE that reaches
+       self-refresh clears the count doubt, so the run starts again with a
+       full pull-in, an ignored lost SRE and a replayed REF, up to eight
+       runs. Rank 0 is then busy as long
      - Self-refresh withheld in the end, at least one REF lost, no
        device model error, refresh totals as in ``refresh``. With the
        pulled-in credit kept through a lost SRE, the spare count grows only
@@ -2404,9 +2407,7 @@ The tests are listed in the table below.
      - As ``lost_ref_blocked_2x`` with the ranks swapped, rank 0 busy
      - Checks of ``lost_ref_blocked_2x`` for rank 1
    * - ``lost_sre_worst_rank1_2x``, ``lost_sre_worst_rank1_4x``
-     - As ``lost_sre_worst_2x`` with the ranks swapped, rank 0 busy. An SRE
-       that reaches self-refresh starts the run again with a full pull-in,
-       an ignored lost SRE and a replayed REF, up to three runs
+     - As ``lost_sre_worst_2x`` with the ranks swapped, rank 0 busy
      - Checks of ``lost_sre_worst_2x`` for rank 1
    * - ``lost_sre_both_2x``, ``lost_sre_both_4x``
      - Two ranks in 2x or 4x mode, pull-in on, ``ALERT.window`` 12. Four
@@ -2607,9 +2608,12 @@ listed in the table below.
    * - ``lost_sre_worst_2x``, ``lost_sre_worst_4x``
      - 1
      - Pass
-     - 14 (2x) and 15 (4x) SREs lost, one lost REF after the first, five of
-       the SREs executed, then self-refresh withheld. Rank 0 at most 14 of
-       16 and 30 of 32 pulled in, 0 and 1 postponed
+     - In 2x mode one run, 14 SREs lost (five executed), self-refresh
+       withheld after 13 lost in a row after the lost REF. In 4x mode two
+       runs, the first ended by an SRE that settled after nine lost in a
+       row, 14 SREs lost (six executed), self-refresh withheld after three
+       lost in a row in the second run. Rank 0 at most 14 of 16 and 30 of
+       32 pulled in, 0 and 1 postponed
    * - ``lost_sre_rank1_2x``
      - 1, 2
      - Pass

@@ -856,9 +856,9 @@ endtask
 // executed and replayed, so the controller no longer knows the device count,
 // and further SREs are lost, each executed or ignored at random, until the
 // rank stays out of self-refresh for the postpone limit plus four idle
-// intervals (at most 16 entries). An executed SRE whose alert comes too late
-// reaches self-refresh, and the run goes on from there. Rank 0 is then busy as long, and reads are
-// checked throughout.
+// intervals (at most 16 entries a run). An SRE that reaches self-refresh
+// clears the count doubt, so the run starts again, up to eight runs. Rank 0
+// is then busy as long, and reads are checked throughout.
 task automatic test_lost_sre_worst(int mode);
   /*verilator no_inline_task*/
   tb_dram_cfg_t        cfg;
@@ -872,12 +872,14 @@ task automatic test_lost_sre_worst(int mode);
   int                  reached;
   int                  kept;
   int                  doubles;
-  int                  counted;
+  int                  runs;
+  int                  run;
+  bit                  replayed;
+  bit                  settled;
   bit                  withheld;
   bit                  keep;
   bit                  lost;
   bit                  executed;
-  bit                  owes;
 
   max_cycles = 4_000_000;
   cfg        = maint_cfg(mode, 12480, 1'b1);
@@ -891,42 +893,58 @@ task automatic test_lost_sre_worst(int mode);
   set_power(16'hFFFF, 16'hFFFF, 1'b0, 1'b0);
   watch_begin();
 
-  // Full pull-in, the ignored SRE and one replayed REF
-  alerts = 0;
-  pool_all(pages);
-  random_pace(10, 70);
-  run_random_for(4'b1111, rng.range(200, 2 * interval), 6);
-  rank_traffic_on(pages, 1);
-  wait_ref_settled(0, model.rfc_cycles + 32, 4 * interval);
-  $display("RESULT rank 0 leads its grid by %0d REF before the first SRE", device_lead(0));
-  lose_sre(1'b0, 1'b0, alerts, sre_cycle, lost, executed);
-  if (sre_cycle < 0 || !lost || executed) tb_log::error("the first SRE was not lost and ignored");
-  lost_count = lost ? 1 : 0;
+  alerts     = 0;
+  lost_count = 0;
   kept       = 0;
   doubles    = 0;
-  for (int k = 0; k < 4 && doubles == 0; k++) begin
-    lose_ref((refresh_limit() + 4) * interval, alerts, lost);
-    if (lost) doubles++;
-  end
+  reached    = 0;
+  runs       = 0;
+  withheld   = 1'b0;
+  while (!withheld && runs < 8) begin
+    runs++;
 
-  // SREs lost until self-refresh is withheld
-  withheld = 1'b0;
-  reached  = 0;
-  while (!withheld && lost_count + reached < 16) begin
-    keep = rng.chance(50);
-    lose_sre(keep, 1'b0, alerts, sre_cycle, lost, executed, (refresh_limit() + 4) * interval,
-             1'b1);
-    if (sre_cycle < 0) begin
-      withheld = 1'b1;
-    end else begin
-      if (lost) lost_count++;
-      if (lost && executed) kept++;
-      if (!lost) reached++;
+    // Full pull-in, the ignored SRE and one replayed REF
+    pool_all(pages);
+    random_pace(10, 70);
+    run_random_for(4'b1111, rng.range(200, 2 * interval), 6);
+    rank_traffic_on(pages, 1);
+    wait_ref_settled(0, model.rfc_cycles + 32, 4 * interval);
+    $display("RESULT run %0d: rank 0 leads its grid by %0d REF before the first SRE", runs,
+             device_lead(0));
+    lose_sre(1'b0, 1'b0, alerts, sre_cycle, lost, executed);
+    if (sre_cycle < 0 || !lost || executed)
+      tb_log::error($sformatf("run %0d: the first SRE was not lost and ignored", runs));
+    if (lost) lost_count++;
+    replayed = 1'b0;
+    for (int k = 0; k < 4 && !replayed; k++) begin
+      lose_ref((refresh_limit() + 4) * interval, alerts, lost);
+      replayed = lost;
     end
-    $display("RESULT %0d SRE lost, %0d executed, rank 0 leads its grid by %0d REF", lost_count,
-             kept, device_lead(0));
+    if (replayed) doubles++;
+
+    // SREs lost until self-refresh is withheld. A settled self-refresh clears
+    // the count doubt, so the extras stop and the run must start again.
+    run     = 0;
+    settled = 1'b0;
+    while (replayed && !withheld && !settled && run < 15) begin
+      keep = rng.chance(50);
+      lose_sre(keep, 1'b0, alerts, sre_cycle, lost, executed, (refresh_limit() + 4) * interval,
+               1'b1);
+      if (sre_cycle < 0) begin
+        withheld = 1'b1;
+      end else if (lost) begin
+        lost_count++;
+        run++;
+        if (executed) kept++;
+      end else begin
+        reached++;
+        settled = 1'b1;
+      end
+      $display("RESULT run %0d: %0d SRE lost in a row, %0d executed in all, rank 0 leads its grid by %0d REF",
+               runs, run, kept, device_lead(0));
+    end
+    alert_stop_traffic();
   end
-  alert_stop_traffic();
 
   // Busy past the postpone limit
   rank_traffic_on(pages, 0);
@@ -940,12 +958,13 @@ task automatic test_lost_sre_worst(int mode);
   check_lines(lines);
   check_refresh_totals();
   check_alert_end(alerts, alerts);
-  $display("MEASURE %0dx mode: %0d SRE lost (%0d executed), %0d reached self-refresh, %0d REF replayed, self-refresh withheld %0d, rank 0 up to %0d REF ahead and %0d behind its grid (limit %0d)",
-           mode, lost_count, kept, reached, doubles, withheld, watch_lead_max[0],
-           watch_lag_max[0], refresh_limit());
-  if (doubles == 0) tb_log::error("no REF was replayed after the first lost SRE");
+  $display("MEASURE %0dx mode: %0d SRE lost (%0d executed), %0d reached self-refresh, %0d runs, %0d REF replayed, self-refresh withheld %0d after %0d lost in a row, rank 0 up to %0d REF ahead and %0d behind its grid (limit %0d)",
+           mode, lost_count, kept, reached, runs, doubles, withheld, run,
+           watch_lead_max[0], watch_lag_max[0], refresh_limit());
+  if (doubles == 0) tb_log::error("no REF was replayed after a lost SRE");
   if (!withheld)
-    tb_log::error($sformatf("self-refresh still entered after %0d lost SREs", lost_count));
+    tb_log::error($sformatf("self-refresh still entered after %0d lost SREs in %0d runs", lost_count,
+                            runs));
 endtask
 
 // =============================================================================

@@ -244,8 +244,8 @@ they run and report without failing the suite.
   `CTRL.init_start`). The rank stays refreshed within both limits.
   `lost_sre_worst_2x` and `lost_sre_worst_4x` reached the withheld state on
   the RTL before the debt was carried through self-refresh, at the earlier
-  thresholds, and reach it on the current RTL after 14 and 15 lost SREs
-  (`make test`).
+  thresholds, and reach it on the current RTL after 14 lost SREs, in 4x
+  mode in two runs because one SRE settled in self-refresh (`make test`).
 - The design relies on the statement of the JEDEC DDR4 standard that
   self-refresh changes neither the postponed nor the pulled-in count of a
   device, which was not read from a stored copy of the standard. A device
