@@ -3427,13 +3427,22 @@ read queue from the pending read index to a CAS candidate register, and its
 worst path between two units from the mode copy ``write_miss_q`` of
 ``opd_scheduler`` through the PRE pick to ``urgent_act_o`` of the read queue
 (+351.9 ps), with ``opd_alert_replay`` to ``opd_cmd_queue`` next
-(+393.6 ps). The ninth is of the current RTL, with the burst-age order of the
-read queue (section 4.4), on commit 45c7f6d, with ``NUM_CORES=6`` in 66
-minutes of synthesis beside a run of the test list and testbench builds, and
-a peak of 5.1 GB. Its worst path inside one unit again runs in the read queue
-from the pending read to a CAS candidate register (+295.4 ps), and its worst
-path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
-(+334.0 ps). Runs between the sixth and the seventh are not in the table.
+(+393.6 ps). The ninth is of the burst-age order of the read queue (section
+4.4), on commit 45c7f6d, with ``NUM_CORES=6`` in 66 minutes of synthesis
+beside a run of the test list and testbench builds, and a peak of 5.1 GB. Its
+worst path inside one unit again runs in the read queue from the pending read
+to a CAS candidate register (+295.4 ps), and its worst path between two units
+from ``opd_alert_replay`` to ``opd_cmd_queue`` (+334.0 ps). The tenth is of
+the current RTL, with the miss summaries and bank restraint of section 4.4 and
+the REF fence of section 5, on commit 3c31dfa, with ``NUM_CORES=6`` in 59
+minutes of synthesis beside a run of the test list, and a peak of 5.2 GB. Its
+worst path inside one unit runs in the read queue from the pending read index
+to a miss candidate register (+291.3 ps), and its worst path between two
+units from ``opd_scheduler`` to ``opd_cmd_queue`` (+367.8 ps). A run before
+the miss summaries were registered in the command queue gave +240.7 ps, on a
+path from the write queue's RMW class through that merge, the direction rules
+and the PRE pick back into the read queue. Runs between the sixth and the
+seventh are not in the table.
 
 .. list-table::
    :header-rows: 1
@@ -3447,6 +3456,7 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - Refresh rules
      - Commit 1550bb2
      - Commit f8b0bf0
+     - Commit 45c7f6d
      - Current RTL
    * - Cells
      - 1,168,211
@@ -3458,6 +3468,7 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - 1,199,950
      - 1,231,704
      - 1,263,852
+     - 1,296,225
    * - Cell area
      - 149,031 um2
      - 146,142 um2
@@ -3468,6 +3479,7 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - 152,690 um2
      - 156,198 um2
      - 159,406 um2
+     - 162,939 um2
    * - Command queue, cells and area
      - 525,818 and 60,300 um2
      - 504,226 and 56,772 um2
@@ -3478,6 +3490,7 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - 513,387 and 57,573 um2
      - 533,030 and 59,317 um2
      - 561,352 and 62,059 um2
+     - 592,936 and 65,164 um2
    * - Worst setup slack, WC
      - +3.9 ps
      - +7.5 ps
@@ -3488,7 +3501,9 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - +310.7 ps
      - +310.8 ps
      - +295.4 ps
+     - +291.3 ps
    * - Failing endpoints, WC
+     - 0
      - 0
      - 0
      - 0
@@ -3508,6 +3523,7 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - +310.7 ps
      - +310.8 ps
      - +295.4 ps
+     - +291.3 ps
    * - Worst slack of a path between two units
      - +3.9 ps
      - +7.5 ps
@@ -3518,11 +3534,13 @@ path between two units from ``opd_alert_replay`` to ``opd_cmd_queue``
      - +370.9 ps
      - +351.9 ps
      - +334.0 ps
+     - +367.8 ps
    * - Paths between two units below 280 ps
      - not reported
      - not reported
      - 2,909
      - 2,204
+     - 0
      - 0
      - 0
      - 0
