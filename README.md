@@ -97,7 +97,7 @@ known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 91.7% and 91.6% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing, picks in burst-age order | proof | proved by k-induction, 4 entries, with the assumptions of the known issues; the age matrix's insertion and move rules proved on 6 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL and testbench at `-O2`, six runs at a time beside `make synth`: 288 passed and the 8 known failures failed (`urgent_mix` seeds 15, 17 and 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19). A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes with worst margins of 59, 61 and 71 cycles, and passed on the RTL before the burst-age order as well (33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit bench of the command queue passed on the current RTL (`cmd_queue` 35 runs); `axi_port` 12, `bank_timing` 16 and `maint` 32 passed on earlier RTL of the units they test, which is unchanged | `make test`, `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, five runs at a time beside `make synth`: 289 passed and the 7 known failures failed (`urgent_mix` seed 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19, `urgent_preempt_refresh` seed 1). The 28 `lost_sre_*` runs and `urgent_preempt_refresh` seed 1 ran again on the current testbench, the others on the testbench before the restart of `lost_sre_worst`, which no other test uses. A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes, and passed on the RTL before the burst-age order as well (worst margins 33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit benches passed on the current RTL (`bank_timing` 16 runs, `cmd_queue` 36, `maint` 32, `axi_port` 12) | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +291.3 ps, 0 failing endpoints, 1,296,225 cells, 162,939 um2, on commit 3c31dfa (the current RTL), 59 minutes of synthesis with six threads beside a run of the test list and helper builds, peak 5.2 GB | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +367.8 ps, from `opd_scheduler` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +291.3 ps, in the read queue of `opd_cmd_queue`, on commit 3c31dfa (the current RTL) | `make synth` |
