@@ -175,8 +175,12 @@ they run and report without failing the suite.
   narrower rule, in which writes go on until the urgent read's first
   command, is not in this release. `urgent_preempt_refresh`,
   `urgent_preempt_load` and `urgent_preempt_aged` check that no write picked
-  after the urgent read's first pick delays its RD, and pass now that a new
-  read counts in the read level in the cycle of its CAM as well.
+  after the urgent read's first pick delays its RD. `urgent_preempt_refresh`
+  seed 1 fails since the REF fence moved its schedule: a WR picked three
+  bundles after the urgent read's first pick delays the RD, about 170
+  cycles after the REF and with no fence up. The same check failed on seed
+  3 (not in the list) on the RTL before the fence and passes on it now, and
+  seeds 2 and 4 to 7 pass on both. Not traced to its cause.
 - Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
   seed 27 and the normal read bound misses of `bound_mix_rand` are missed
   targets. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue`, `opd_scheduler`
