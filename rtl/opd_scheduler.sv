@@ -1178,28 +1178,18 @@ module opd_scheduler
                     !miss_cand[BuiltGroups+g].rmw &&
                     (miss_cand[g].daddr.ba == miss_cand[BuiltGroups+g].daddr.ba);
 
-    a_slot_no_read_act :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q && a_pair |-> !act_sel[g]);
-
-    a_slot_no_read_pre :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_q && a_pair |-> !pre_sel[g]);
-
-    a_read_act_yields :
+    a_slot_no_read_row :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_miss_q && a_pair && act_sel[g] |-> miss_cand[BuiltGroups+g].prio < miss_cand[g].prio);
+      slot_q && a_pair |-> !act_sel[g] && !pre_sel[g]);
 
-    a_write_act_yields :
+    a_read_yields :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !write_miss_q && a_pair && act_sel[BuiltGroups+g]
-      |-> miss_cand[g].prio < miss_cand[BuiltGroups+g].prio);
+      write_miss_q && a_pair && (act_sel[g] || pre_sel[g])
+      |-> miss_cand[BuiltGroups+g].prio < miss_cand[g].prio);
 
-    a_read_pre_yields :
+    a_write_yields :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_miss_q && a_pair && pre_sel[g] |-> miss_cand[BuiltGroups+g].prio < miss_cand[g].prio);
-
-    a_write_pre_yields :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !write_miss_q && a_pair && pre_sel[BuiltGroups+g]
+      !write_miss_q && a_pair && (act_sel[BuiltGroups+g] || pre_sel[BuiltGroups+g])
       |-> miss_cand[g].prio < miss_cand[BuiltGroups+g].prio);
   end
 `endif
