@@ -177,11 +177,20 @@ they run and report without failing the suite.
   command, is not in this release. `urgent_preempt_refresh`,
   `urgent_preempt_load` and `urgent_preempt_aged` check that no write picked
   after the urgent read's first pick delays its RD. `urgent_preempt_refresh`
-  seed 1 fails since the REF fence moved its schedule: a WR picked three
-  bundles after the urgent read's first pick delays the RD, about 170
-  cycles after the REF and with no fence up. The same check failed on seed
-  3 (not in the list) on the RTL before the fence and passes on it now, and
-  seeds 2 and 4 to 7 pass on both. Not traced to its cause.
+  seed 1 fails since the REF fence moved its schedule. Traced: write mode
+  is entered in bundle 7904 for an aged write, the urgent read's ACT is
+  picked in 7905, and in 7906 a normal write is picked, because the hold of
+  normal writes behind an urgent read (`urgent_rd` of the read queue) rises
+  only two cycles after the urgent read's ACT and the write level still
+  counts the aged write picked before. The write moves the urgent RD from
+  7911 to 7914. The same check failed on seed 3 (not in the list) on the RTL
+  before the fence. A hold of the rank's normal writes in the cycle after an
+  urgent ACT or PRE, tried on a copy, passes seeds 1 to 7 but makes
+  `urgent_preempt_aged` seed 1 fail its check of normal ACTs, which does not
+  exempt the aged write ACTs that the design lets through, and on that copy
+  `urgent_mix` seeds 15 and 17 missed the urgent bound by 4 and 21 cycles.
+  It has not been synthesized or run over the list and is not in the
+  design.
 - Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
   seed 27 and the normal read bound misses of `bound_mix_rand` are missed
   targets. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue`, `opd_scheduler`
