@@ -44,9 +44,8 @@ The items below are built and run in the top-level tests.
   urgent one, which resumes afterwards. Rows are kept for the queued hits of
   their class, a miss of the direction not in use neither opens nor closes a
   row in a bank where misses of the mode's direction of its class or above
-  wait,
-  no row is opened in a rank in the few cycles before its forced REF, and a
-  write slot opens only when an aged write can go ahead.
+  wait, no row is opened in a rank in the few cycles before its forced REF,
+  and a write slot opens only when an aged write can go ahead.
 - Timing checker for every rank, bank-group and bank rule loaded from
   registers, proved never early with SymbiYosys at small timing values.
 - (72,64) SECDED Hsiao code with correction, SLVERR and RUSER poison on
@@ -124,37 +123,38 @@ they run and report without failing the suite.
   the bound of those reads longer than the specification's.
 - `urgent_mix` seed 27 fails the urgent bound of section 6.4 by 23 cycles
   (the urgent read 267 cycles from its entry against 244, B_old 96). The
-  seed comes from a scan of 30 further seeds on the first form of the
-  burst-age order, in which seeds 27 and 29 failed. On the RTL before the
-  burst-age order seed 27 failed by 116 cycles. The listed seeds pass with margins of 5 to 57 cycles (seed 17
-  5 cycles). Traced on seeds 27, 15, 17 and 12 with scratch prints of the
-  port: the older reads of the urgent read's ID, lent the urgent class, get
-  only the 12 reorder-buffer lines kept for urgent lines, because the
-  normal lines of other IDs hold the other 20, and a line comes back only
-  when it leaves on R in order. From the grant of a line to its slot coming
-  free took 40 to 82 cycles at the median (in seed 27, 28 cycles to its
-  data at the median and 61 at most), so the lent lines pass at about 4 cycles a line
-  while B_old counts 2, and with closed pages every group of lines opens
-  its row again. Section 6.4 sizes the reserve on the urgent round trip to
-  keep R at its rate, which these round trips do not meet, so the bound
-  does not hold for older reads of more than 12 lines in such a load. The
-  design has not been changed for it.
+  seed comes from a scan of 30 further seeds on the first form of the burst-
+  age order, in which seeds 27 and 29 failed. On the RTL before the burst-
+  age order seed 27 failed by 116 cycles. The listed seeds pass with margins
+  of 5 to 57 cycles (seed 17 5 cycles). Traced on seeds 27, 15, 17 and 12
+  with scratch prints of the port: the older reads of the urgent read's ID,
+  lent the urgent class, get only the 12 reorder-buffer lines kept for
+  urgent lines, because the normal lines of other IDs hold the other 20, and
+  a line comes back only when it leaves on R in order. From the grant of a
+  line to its slot coming free took 40 to 82 cycles at the median (in seed
+  27, 28 cycles to its data at the median and 61 at most), so the lent lines
+  pass at about 4 cycles a line while B_old counts 2, and with closed pages
+  every group of lines opens its row again. Section 6.4 sizes the reserve on
+  the urgent round trip to keep R at its rate, which these round trips do
+  not meet, so in such a load the bound can be missed when the older reads
+  hold many more than 12 lines. The design has not been changed for it.
 - Across `urgent_mix` 8.2% to 11.4% of the rows opened are closed again
   without a CAS, and 8.6% and 9.1% in `rand_bw` (11.6% and 11.9% before the
   bank restraint). Rows closed by a PREA without a CAS fell from 26 to 60
   per `urgent_mix` seed to 7 to 25 with the REF fence. The tests report
   these counts and the row audit of the testbench gives their causes, and
-  neither checks them. About 70% of those in `urgent_mix` seed 10, counted
-  before the REF fence, are a row opened for one direction and closed by the
-  other after the mode turned between its ACT and its CAS. In `rand_bw` 31
-  and 24 rows are closed and then opened again for the same row, for example
-  a write of the idle direction opens a row in read mode, a read miss that
-  arrives afterwards closes it, and the write opens it again once write mode
-  begins.
-- A normal read misses its bound of section 6.4 in `bound_mix_rand` seeds
-  4, 5, 7, 17 and 19 (least margins -443 to -2,849 cycles), found by a scan
-  of 20 further seeds and run again with the current testbench. Each of them draws
-  `SCHED.drain_min` 1 or 2, and every passing seed of the scan 4 to 8.
+  neither fails a test on them unless `+ROW_AUDIT_CHECK` is given (the
+  audit's check of the row rule is not exact; Verification, section 1.5).
+  About 70% of those in `urgent_mix` seed 10, counted before the REF fence,
+  are a row opened for one direction and closed by the other after the mode
+  turned between its ACT and its CAS. In `rand_bw` 31 and 24 rows are closed
+  and then opened again for the same row, for example a write of the idle
+  direction opens a row in read mode, a read miss that arrives afterwards
+  closes it, and the write opens it again once write mode begins.
+- A normal read misses its bound of section 6.4 in `bound_mix_rand` seeds 4,
+  5, 7, 17 and 19 (least margins -443 to -2,849 cycles), found by a scan of
+  20 further seeds and run again with the current testbench. Each of them
+  draws `SCHED.drain_min` 1 or 2, and every passing seed of the scan 4 to 8.
   Seeds 4, 5 and 7 fail on the RTL before the burst-age order as well. The
   normal read bound has no term that depends on `SCHED.drain_min`, and the
   failing seeds turn the bus direction every two to three CAS. Not traced
