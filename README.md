@@ -144,13 +144,14 @@ they run and report without failing the suite.
   per `urgent_mix` seed to 7 to 25 with the REF fence. The tests report
   these counts and the row audit of the testbench gives their causes, and
   neither fails a test on them unless `+ROW_AUDIT_CHECK` is given (the
-  audit's check of the row rule is not exact; Verification, section 1.5).
-  About 70% of those in `urgent_mix` seed 10, counted before the REF fence,
-  are a row opened for one direction and closed by the other after the mode
-  turned between its ACT and its CAS. In `rand_bw` 31 and 24 rows are closed
-  and then opened again for the same row, for example a write of the idle
-  direction opens a row in read mode, a read miss that arrives afterwards
-  closes it, and the write opens it again once write mode begins.
+  audit's check of the row rule is not exact, as Verification, section 1.5,
+  states). About 70% of those in `urgent_mix` seed 10, counted before the
+  REF fence, are a row opened for one direction and closed by the other
+  after the mode turned between its ACT and its CAS. In `rand_bw` 31 and 24
+  rows are closed and then opened again for the same row, for example a
+  write of the idle direction opens a row in read mode, a read miss that
+  arrives afterwards closes it, and the write opens it again once write mode
+  begins.
 - A normal read misses its bound of section 6.4 in `bound_mix_rand` seeds 4,
   5, 7, 17 and 19 (least margins -443 to -2,849 cycles), found by a scan of
   20 further seeds and run again with the current testbench. Each of them
