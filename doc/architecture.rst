@@ -3926,24 +3926,27 @@ picks the same reference.
 
 The layouts below ran one unit at a time by
 ``make pnr``'s unit step, with no synthesis and no other layout beside them.
-``opd_rob``, ``opd_scheduler``, ``opd_wr_queue``, ``opd_rd_queue`` and
+``opd_scheduler`` ran on a copy of commit 326f352, with the bank restraint
+and the REF fence, with eight threads and nothing else on the machine, in
+48.5 minutes. ``opd_rob``, ``opd_wr_queue``, ``opd_rd_queue`` and
 ``opd_cmd_queue``, whose RTL holds the row guards and the park stack, ran on
 a copy of commit 2774ab9. ``opd_rob`` ran with ``NUM_CORES=6``, and in its
 first nine minutes a top-level Verilator build of 76 seconds and testbench
-runs ran beside it. The other four ran with eight threads and nothing else on
-the machine. The package type that changed with them, the scheduler
-candidates, is used only by these units and ``opd_top``. The other eight of
+runs ran beside it. The other three ran with eight threads and nothing else
+on the machine. The package type that changed with them and again with the
+miss summaries, the scheduler candidates, is used only by
+``opd_cmd_queue``, ``opd_scheduler`` and ``opd_top``. The other eight of
 the first nine rows of the table below and ``opd_rd_path`` ran on a copy of
 commit 1550bb2 with eight threads and nothing else on the machine (3.4 to
 41.4 minutes each).
 ``opd_axi_wr_split`` and ``opd_wr_path`` ran on a copy of commit a6a1582
 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit df2920c.
 The RTL of every unit but ``opd_rd_queue``, ``opd_wr_queue``,
-``opd_cmd_queue``, ``opd_scheduler`` and ``opd_maint`` is that of the current
-commit. The first four changed after 2774ab9 with the burst-age order of the
-read queue, the miss summaries and the bank restraint (section 4.4), and
-``opd_maint`` after 1550bb2 with the REF fence (section 5). None of them has
-been laid out since. The package constant
+``opd_cmd_queue`` and ``opd_maint`` is that of the current commit. The first
+three changed after 2774ab9 with the burst-age order of the read queue and
+the miss summaries (section 4.4), and ``opd_maint`` after 1550bb2 with the
+REF fence (section 5). None of these four has been laid out since. The
+package constant
 that changed after a6a1582, the reorder-buffer reserve, is read only by
 ``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs on
 a6a1582 and df2920c ran top-level Verilator builds, one at a time, and
@@ -3954,9 +3957,10 @@ for lack of memory in the detailed router, when testbench builds ran beside
 them; the flow took each up again from its global route. The eight units
 on 1550bb2 among the first rows had been laid out before on commit fb787bf,
 with the same RTL, and gave the same worst setup slack wherever a figure of
-that run was kept. The results of the five units on 2774ab9 come from one build folder,
-and those of the other twelve from the earlier runs above, so no single run
-of ``syn/check_pnr.py`` covers all 17.
+that run was kept. The results of the units on 2774ab9 and of
+``opd_scheduler`` on 326f352 come from one build folder, and those of the
+other twelve from the earlier runs above, so no single run of
+``syn/check_pnr.py`` covers all 17.
 
 The results are given in the table below, as ``syn/check_pnr.py`` reports
 them. Slack and TNS are in ps, and a unit passes with every net routed, no
@@ -4043,13 +4047,13 @@ had zero unrouted nets and zero router violations.
      - 7.1
      - pass
    * - ``opd_scheduler``
-     - 2774ab9
-     - 18.4
-     - 22.0
-     - 739.4
-     - 16.6
-     - 306.3
-     - 12.5
+     - 326f352
+     - 26.7
+     - 36.7
+     - 740.2
+     - 17.6
+     - 293.4
+     - 12.8
      - pass
    * - ``opd_bank_timing``
      - 1550bb2

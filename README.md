@@ -103,7 +103,7 @@ known issues).
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_queue` and `opd_refresh` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run here on the current RTL and testbench. The project's CI run of commit 2ca7fac (the row guards and the park stack) passed in 1,768 s, on a machine whose cores are not known here | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, from two sets of runs (no single `syn/check_pnr.py` run covers all 17). 12 of them are on RTL that is unchanged on the current commit. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue` and `opd_scheduler` have changed since their layouts on commit 2774ab9 (the burst-age order of the read queue, the miss summaries and the bank restraint), and `opd_maint` since its layout on commit 1550bb2 (the REF fence); none of them was laid out again. The units with the row guards and the park stack, on commit 2774ab9, one at a time: `opd_scheduler` (+18.4 ps at WC, hold +22.0 ps at WC and +16.6 ps at BC, 12.5 GB), `opd_wr_queue` (+127.8 ps, hold +40.0 and +7.9 ps, 17.4 GB), `opd_rd_queue` (+112.6 ps, hold +26.6 and +9.9 ps, 13.1 GB) and `opd_cmd_queue` (+65.1 ps, hold +12.7 and +10.9 ps, 17.0 GB) with eight threads and nothing else on the machine, and `opd_rob` (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, from two sets of runs (no single `syn/check_pnr.py` run covers all 17). 13 of them are on the current RTL. `opd_scheduler` was laid out again on commit 326f352 (the current RTL), alone on the machine with eight threads in 48.5 minutes: +26.7 ps at WC, hold +36.7 ps at WC and +17.6 ps at BC, drop 293.4 ps, 12.8 GB. `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue` have changed since their layouts on commit 2774ab9 (the burst-age order of the read queue and the miss summaries), and `opd_maint` since its layout on commit 1550bb2 (the REF fence); these four were not laid out again. The units with the row guards and the park stack, on commit 2774ab9, one at a time: `opd_wr_queue` (+127.8 ps, hold +40.0 and +7.9 ps, 17.4 GB), `opd_rd_queue` (+112.6 ps, hold +26.6 and +9.9 ps, 13.1 GB) and `opd_cmd_queue` (+65.1 ps, hold +12.7 and +10.9 ps, 17.0 GB) with eight threads and nothing else on the machine, and `opd_rob` (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea, before the row guards and the park stack (not run on the current RTL), all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -194,8 +194,8 @@ they run and report without failing the suite.
   design.
 - Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
   seed 27 and the normal read bound misses of `bound_mix_rand` are missed
-  targets. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue`, `opd_scheduler`
-  and `opd_maint` have changed since their layouts. `make netlist`, the
+  targets. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue` and `opd_maint`
+  have changed since their layouts. `make netlist`, the
   mutants, the coverage build and `.ci/run` have not run here on the
   current RTL. `opd_rob`,
   `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were laid out
@@ -208,7 +208,7 @@ they run and report without failing the suite.
   section 8.3), so `make pnr` on a machine like this one without swap fails
   in that unit. The drop from floorplan to routed setup
   slack is above the 280 ps margin of the paths between units in
-  `make synth` in 13 of the 17 units (306.3 ps in `opd_scheduler` to
+  `make synth` in 13 of the 17 units (293.4 ps in `opd_scheduler` to
   657.5 ps in `opd_rd_path`; below it only `opd_dfi_cmd`, `opd_scrub`,
   `opd_init_seq` and `opd_alert_replay`); whether it falls on paths that
   leave the unit was not checked. The `port` and `queue` smoke builds of
