@@ -98,7 +98,7 @@ known issues).
 | Read queue loses, duplicates and starves nothing, picks in burst-age order | proof | proved by k-induction, 4 entries, with the assumptions of the known issues; the age matrix's insertion and move rules proved on 6 entries | `make formal` |
 | Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, five runs at a time beside `make synth`: 289 passed and the 7 known failures failed (`urgent_mix` seed 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19, `urgent_preempt_refresh` seed 1). The 28 `lost_sre_*` runs and `urgent_preempt_refresh` seed 1 ran again on the current testbench, the others on the testbench before the restart of `lost_sre_worst`, which no other test uses. A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes, and passed on the RTL before the burst-age order as well (worst margins 33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit benches passed on the current RTL (`bank_timing` 16 runs, `cmd_queue` 36, `maint` 32, `axi_port` 12) | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
-| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +291.3 ps, 0 failing endpoints, 1,296,225 cells, 162,939 um2, on commit 3c31dfa (the current RTL), 59 minutes of synthesis with six threads beside a run of the test list and helper builds, peak 5.2 GB | `make synth` |
+| Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +291.3 ps, 0 failing endpoints, 1,296,225 cells, 162,939 um2, on commit 3c31dfa (the current RTL), 59 minutes of synthesis with six threads beside a run of the test list and testbench builds, peak 5.2 GB | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +367.8 ps, from `opd_scheduler` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +291.3 ps, in the read queue of `opd_cmd_queue`, on commit 3c31dfa (the current RTL) | `make synth` |
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_queue` and `opd_refresh` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
