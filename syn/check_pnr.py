@@ -65,7 +65,8 @@ for unit in units:
     report = out / unit / "signoff.rpt"
     drc = out / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
     if not report.is_file() or not drc.is_file():
-        print(f"{unit:24} missing report")
+        reason = out / unit / "failed"
+        print(f"{unit:24} missing report" + (f" ({reason.read_text().strip()})" if reason.is_file() else ""))
         failed = True
         continue
     text = report.read_text()

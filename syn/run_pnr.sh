@@ -13,7 +13,15 @@ export TMPDIR=/tmp
 export WORK_HOME=$out
 export NUM_CORES=${NUM_CORES:-$(nproc)}
 
-# One flow per unit, PNR_JOBS at a time
+# The reason a unit has no report, for the check to print
+fail() {
+  echo "$2" > "$out/$1/failed"
+  echo "pnr: $1: $2"
+}
+
+# One flow per unit, PNR_JOBS at a time. The detailed router of the larger
+# units peaks at 12 to 19 GB, so two at once can exhaust a machine of 24 GB
+# and the kernel then stops one of them. One at a time is the default.
 run_unit() {
   local unit=$1 utilization=$2
   shift 2
@@ -33,9 +41,10 @@ run_unit() {
     DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit" CORE_UTILIZATION="$utilization"
     VERILOG_TOP_PARAMS="${params[*]}" "${settings[@]}")
   mkdir -p "$out/$unit"
+  rm -f "$out/$unit/failed" "$out/$unit/signoff.rpt"
 
   "${flow[@]}" synth > "$out/$unit/flow.log" 2>&1 \
-    || { echo "pnr: synthesis failed for $unit"; return; }
+    || { fail "$unit" "synthesis failed"; return; }
 
   # A unit past 40,000 cells needs about 18 GB to route, so it is stopped
   # here and fails the check instead of starving the machine.
@@ -43,22 +52,22 @@ run_unit() {
   cells=$(awk '$NF == "cells" { count = $1 } END { print count }' \
     "$out/reports/asap7/$unit/base/synth_stat.txt" 2>/dev/null)
   if [[ ! $cells =~ ^[0-9]+$ ]] || ((cells > 40000)); then
-    echo "pnr: $unit has ${cells:-an unknown number of} cells, past the 40,000-cell limit"
+    fail "$unit" "${cells:-an unknown number of} cells, past the 40,000-cell limit"
     return
   fi
 
   "${flow[@]}" finish >> "$out/$unit/flow.log" 2>&1 \
-    || { echo "pnr: flow failed for $unit"; return; }
+    || { fail "$unit" "flow failed, see $unit/flow.log"; return; }
   RESULTS_DIR=$out/results/asap7/$unit/base openroad -exit -no_init "$root/syn/signoff.tcl" \
     > "$out/$unit/signoff.rpt" 2>&1
   echo "pnr: $unit done ($cells cells after synthesis)"
 }
-export -f run_unit
+export -f run_unit fail
 export root out
 
 # PNR_UNITS lays out only the units it names, and the check still reads every
 # unit of the list from this folder
 grep -v '^#' "$units" | awk -v only=" ${PNR_UNITS:-} " 'NF && (only ~ /^ *$/ || index(only, " " $1 " "))' \
-  | xargs -P "${PNR_JOBS:-2}" -L 1 bash -c 'run_unit "$@"' _
+  | xargs -P "${PNR_JOBS:-1}" -L 1 bash -c 'run_unit "$@"' _
 
 python3 "$root/syn/check_pnr.py" "$out" "$units"
