@@ -64,9 +64,13 @@ print(f"{'unit':24} {'cells':>8} {'util':>5} {'WNS WC':>8} {'TNS WC':>9} {'hold 
 for unit in units:
     report = out / unit / "signoff.rpt"
     drc = out / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
+    reason = out / unit / "failed"
+    if reason.is_file():
+        print(f"{unit:24} failed: {reason.read_text().strip()}")
+        failed = True
+        continue
     if not report.is_file() or not drc.is_file():
-        reason = out / unit / "failed"
-        print(f"{unit:24} missing report" + (f" ({reason.read_text().strip()})" if reason.is_file() else ""))
+        print(f"{unit:24} missing report")
         failed = True
         continue
     text = report.read_text()

@@ -23,7 +23,7 @@ fail() {
 # units peaks at 12 to 19 GB, so two at once can exhaust a machine of 24 GB
 # and the kernel then stops one of them. One at a time is the default.
 run_unit() {
-  local unit=$1 utilization=$2
+  local unit=${1:?a unit name} utilization=${2:?a utilization}
   shift 2
 
   # Words with = are flow settings, commas standing for spaces, and the rest
@@ -40,8 +40,10 @@ run_unit() {
   local flow=(make -C "$out" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
     DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit" CORE_UTILIZATION="$utilization"
     VERILOG_TOP_PARAMS="${params[*]}" "${settings[@]}")
+  # The flow rebuilds on changed files only, not on changed settings, so a
+  # unit starts from an empty folder
+  rm -rf "$out/$unit" "$out"/{logs,reports,results,objects}/asap7/"$unit"
   mkdir -p "$out/$unit"
-  rm -f "$out/$unit/failed" "$out/$unit/signoff.rpt"
 
   "${flow[@]}" synth > "$out/$unit/flow.log" 2>&1 \
     || { fail "$unit" "synthesis failed"; return; }
@@ -51,15 +53,19 @@ run_unit() {
   local cells
   cells=$(awk '$NF == "cells" { count = $1 } END { print count }' \
     "$out/reports/asap7/$unit/base/synth_stat.txt" 2>/dev/null)
-  if [[ ! $cells =~ ^[0-9]+$ ]] || ((cells > 40000)); then
-    fail "$unit" "${cells:-an unknown number of} cells, past the 40,000-cell limit"
+  if [[ ! $cells =~ ^[0-9]+$ ]]; then
+    fail "$unit" "no cell count in the synthesis report"
+    return
+  fi
+  if ((cells > 40000)); then
+    fail "$unit" "$cells cells, past the 40,000-cell limit"
     return
   fi
 
   "${flow[@]}" finish >> "$out/$unit/flow.log" 2>&1 \
     || { fail "$unit" "flow failed, see $unit/flow.log"; return; }
   RESULTS_DIR=$out/results/asap7/$unit/base openroad -exit -no_init "$root/syn/signoff.tcl" \
-    > "$out/$unit/signoff.rpt" 2>&1
+    > "$out/$unit/signoff.rpt" 2>&1 || { fail "$unit" "sign-off failed"; return; }
   echo "pnr: $unit done ($cells cells after synthesis)"
 }
 export -f run_unit fail
@@ -67,7 +73,10 @@ export root out
 
 # PNR_UNITS lays out only the units it names, and the check still reads every
 # unit of the list from this folder
+for unit in ${PNR_UNITS:-}; do
+  grep -q "^$unit " "$units" || echo "pnr: $unit is not in $(basename "$units")"
+done
 grep -v '^#' "$units" | awk -v only=" ${PNR_UNITS:-} " 'NF && (only ~ /^ *$/ || index(only, " " $1 " "))' \
-  | xargs -P "${PNR_JOBS:-1}" -L 1 bash -c 'run_unit "$@"' _
+  | xargs -r -P "${PNR_JOBS:-1}" -L 1 bash -c 'run_unit "$@"' _
 
 python3 "$root/syn/check_pnr.py" "$out" "$units"
