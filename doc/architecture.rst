@@ -3664,7 +3664,11 @@ of the list gives the unit, its core utilization, its top parameters and any
 flow settings for that unit alone (``NAME=value``, with commas standing for
 spaces). A unit past 40,000 cells runs at a reduced size set by its
 parameters. ``syn/run_pnr.sh`` stops a unit that is still past 40,000 cells
-after synthesis, and that unit fails the check.
+after synthesis, and that unit fails the check. A unit that stops before
+its sign-off report leaves the reason in its folder, and the check prints it
+in its row. The units run one at a time unless ``PNR_JOBS``
+is set, because the detailed router of the larger units peaks at 12 to
+19 GB and two of them at once can exhaust a machine of 24 GB.
 
 The units are listed in the table below. The full-size counts come from
 ``make synth`` on the design with the per-ID read return (1,145,180 cells in
@@ -3682,22 +3686,22 @@ size, before placement.
    * - ``opd_dfi_cmd``
      - 755
      - full size
-     - 762
+     - 771
      - 10
    * - ``opd_maint``
      - 3,020
      - full size
-     - 8,884
+     - 9,433
      - 20
    * - ``opd_scrub``
      - 1,069
      - full size
-     - 1,198
+     - 1,186
      - 10
    * - ``opd_init_seq``
      - 1,625
      - full size
-     - 1,594
+     - 2,017
      - 20
    * - ``opd_port_arb``
      - 4,323
@@ -3728,7 +3732,7 @@ size, before placement.
      - 34,982
      - full size
      - 35,107
-     - 20
+     - 35
    * - ``opd_axi_rd_split``
      - 25,422
      - full size
@@ -3747,17 +3751,17 @@ size, before placement.
    * - ``opd_rd_queue``
      - part of ``opd_cmd_queue``
      - ``Depth`` 8
-     - 27,645
+     - 30,739
      - 20
    * - ``opd_wr_queue``
      - part of ``opd_cmd_queue``
      - ``Depth`` 8
-     - 36,159
+     - 38,463
      - 20
    * - ``opd_cmd_queue``
      - 521,139
-     - ``RdqEntries`` 9, ``WrqEntries`` 2, ``Ranks`` 1
-     - 37,197
+     - ``RdqEntries`` 9, ``WrqEntries`` 2, ``Ranks`` 1, flat
+     - 37,797
      - 20
    * - ``opd_scheduler``
      - 64,999
@@ -3765,9 +3769,10 @@ size, before placement.
      - 24,782
      - 20
 
-The layout counts of ``opd_maint``, ``opd_alert_replay``, ``opd_rob``,
-``opd_rd_path``, ``opd_scheduler``, ``opd_rd_queue``, ``opd_wr_queue`` and
-``opd_cmd_queue`` are those of their layouts on the current RTL (below). The refresh rules of
+The layout counts of ``opd_dfi_cmd``, ``opd_maint``, ``opd_scrub``,
+``opd_init_seq``, ``opd_alert_replay``, ``opd_rob``, ``opd_rd_path``,
+``opd_scheduler``, ``opd_rd_queue``, ``opd_wr_queue`` and ``opd_cmd_queue``
+are those of their layouts on the current RTL (below). The refresh rules of
 section 5 have grown ``opd_maint``, which ``make synth`` now gives as 8,878
 cells at full size.
 
@@ -3778,9 +3783,9 @@ which sit in register-file macros, and is reduced to 8 burst records. At 16
 slots the slot data falls below the macro threshold of the RAM wrapper and is
 built from flops, which gives 73,073 cells.
 
-With the per-bank hit classes of section 4.4 the read queue is 27,645 cells
-at 8 entries and the write queue 36,159, by the synthesis step of their
-layouts on commit 2774ab9. The figures in the rest of this paragraph and the
+With the burst-age order and the miss summaries of section 4.4 the read
+queue is 30,739 cells at 8 entries and the write queue 38,463, by the
+synthesis step of their layouts on the current RTL. The figures in the rest of this paragraph and the
 next are of earlier RTL. The read queue was 26,812 cells at 8 entries, 38,030
 at 12 and 50,144 at 16.
 The queues are laid out alone at 8 entries. The read queue has no urgent
@@ -3817,9 +3822,22 @@ gave the same counts, and both units have since been laid out. The sizes within 
      - 35,481
      - 4,215
 
+The burst-age order of the read queue and the miss summaries of section 4.4
+grew the command queue.
+On commit 800859a its hierarchical synthesis at these sizes gave 41,551
+cells (read queue with its picks 25,591, write queue with its pick 11,439,
+own logic 4,521), past the
+40,000-cell limit, and ``make pnr`` stopped it. In hierarchical synthesis the
+constants of the one-rank size do not cross the boundaries of the two queues
+and their picks, so the merge of the bank summaries of the second rank, for
+example, is kept. The command queue is therefore synthesized flat for its
+layout (``SYNTH_HIERARCHICAL=0``), like the timing checker, which gives
+37,797 cells and 4,585 um2 from the same RTL.
+
 The scheduler, like the timing checker, is laid out with one rank
 (section 2.1). The 70 cells of ``opd_top`` outside its units are not laid
-out.
+out, and neither are the configuration copy and the enable flop of
+``opd_axi_port``, whose three sub-units are laid out.
 
 The timing checker is synthesized flat for its layout
 (``SYNTH_HIERARCHICAL=0``), and its count above is that of the flat netlist.
@@ -3924,43 +3942,45 @@ Against the earlier runs, the hold slack of every result below is therefore
 instance name, never from a macro clock pin, so that every run of a unit
 picks the same reference.
 
-The layouts below ran one unit at a time by
-``make pnr``'s unit step, with no synthesis and no other layout beside them.
-``opd_scheduler`` ran on a copy of commit 326f352, with the bank restraint
-and the REF fence, with eight threads and nothing else on the machine, in
-48.5 minutes. ``opd_rob``, ``opd_wr_queue``, ``opd_rd_queue`` and
-``opd_cmd_queue``, whose RTL holds the row guards and the park stack, ran on
-a copy of commit 2774ab9. ``opd_rob`` ran with ``NUM_CORES=6``, and in its
+The RTL of every unit in the table below is that of the current commit.
+``opd_cmd_queue``, ``opd_maint``, ``opd_rd_queue`` and ``opd_wr_queue``
+ran by ``make pnr`` with ``PNR_UNITS`` on a copy of commit 2dad24d (the RTL
+and settings of the current commit), ``opd_rd_path`` by the same steps on a
+copy of commit 800859a (the same RTL, at its current utilization), one unit
+at a time with eight threads, in 69, 10, 51, 65 and 70 minutes. Nothing
+else ran beside the first four, and short synthesis runs of the command
+queue ran beside ``opd_rd_path``. ``opd_scheduler`` ran on a copy of commit
+326f352, with the bank restraint and the REF fence, in the same way, in
+48.5 minutes. ``opd_rob``, whose RTL holds the row guards and the park
+stack, ran on a copy of commit 2774ab9 with ``NUM_CORES=6``, and in its
 first nine minutes a top-level Verilator build of 76 seconds and testbench
-runs ran beside it. The other three ran with eight threads and nothing else
-on the machine. The package type that changed with them and again with the
-miss summaries, the scheduler candidates, is used only by
-``opd_cmd_queue``, ``opd_scheduler`` and ``opd_top``. The other eight of
-the first nine rows of the table below and ``opd_rd_path`` ran on a copy of
-commit 1550bb2 with eight threads and nothing else on the machine (3.4 to
-41.4 minutes each).
+runs ran beside it. The package type that changed after it, the scheduler
+candidates, is used only by ``opd_cmd_queue``, ``opd_scheduler`` and
+``opd_top``. ``opd_port_arb``, ``opd_alert_replay``, ``opd_regs`` and
+``opd_bank_timing`` ran on a copy of commit 1550bb2 with eight threads and
+nothing else on the machine (3.4 to 41.4 minutes each). ``opd_dfi_cmd``,
+``opd_scrub`` and ``opd_init_seq`` ran there too, and again by ``make pnr``
+with ``PNR_UNITS`` on a copy of commit d1c02d8, with eight threads beside a
+CI run, and gave the same figures both times.
 ``opd_axi_wr_split`` and ``opd_wr_path`` ran on a copy of commit a6a1582
 with ``NUM_CORES=6``, and ``opd_axi_rd_split`` on a copy of commit df2920c.
-The RTL of every unit but ``opd_rd_queue``, ``opd_wr_queue``,
-``opd_cmd_queue`` and ``opd_maint`` is that of the current commit. The first
-three changed after 2774ab9 with the burst-age order of the read queue and
-the miss summaries (section 4.4), and ``opd_maint`` after 1550bb2 with the
-REF fence (section 5). None of these four has been laid out since. The
-package constant
-that changed after a6a1582, the reorder-buffer reserve, is read only by
-``opd_rob``, ``opd_axi_rd_split`` and ``opd_top``. Beside the runs on
-a6a1582 and df2920c ran top-level Verilator builds, one at a time, and
-testbench runs, and beside the run of ``opd_axi_rd_split`` also a CI run on
-two cores. Two earlier attempts at ``opd_rd_queue`` and ``opd_cmd_queue``,
-run side by side, and one at ``opd_axi_wr_split`` were stopped by the kernel
-for lack of memory in the detailed router, when testbench builds ran beside
-them; the flow took each up again from its global route. The eight units
-on 1550bb2 among the first rows had been laid out before on commit fb787bf,
-with the same RTL, and gave the same worst setup slack wherever a figure of
-that run was kept. The results of the units on 2774ab9 and of
-``opd_scheduler`` on 326f352 come from one build folder, and those of the
-other twelve from the earlier runs above, so no single run of
-``syn/check_pnr.py`` covers all 17.
+The package constant that changed after a6a1582, the reorder-buffer
+reserve, is read only by ``opd_rob``, ``opd_axi_rd_split`` and
+``opd_top``. Beside the runs on a6a1582 and df2920c ran top-level Verilator
+builds, one at a time, and testbench runs, and beside the run of
+``opd_axi_rd_split`` also a CI run on two cores. Two earlier attempts at
+``opd_rd_queue`` and ``opd_cmd_queue``, run side by side, and one at
+``opd_axi_wr_split`` were stopped by the kernel for lack of memory in the
+detailed router, when testbench builds ran beside them; the flow took each
+up again from its global route. The units on 1550bb2 had been laid
+out before on commit fb787bf, with the same RTL, and gave the same worst
+setup slack wherever a figure of that run was kept. ``opd_rd_queue`` gave
+the same figures as a run of ``make pnr`` on commit 800859a that was
+reported from another machine of this size. The results of the eight units
+laid out by these two sets of runs were collected in one build folder, and
+those of the other nine come from the earlier runs above, so no single run
+of ``syn/check_pnr.py`` covers all 17. A run of all 17 one at a time was not
+made. These five runs and that of ``opd_scheduler`` took 5.2 hours together.
 
 The results are given in the table below, as ``syn/check_pnr.py`` reports
 them. Slack and TNS are in ps, and a unit passes with every net routed, no
@@ -3984,7 +4004,7 @@ had zero unrouted nets and zero router violations.
      - Peak memory (GB)
      - Result
    * - ``opd_dfi_cmd``
-     - 1550bb2
+     - d1c02d8
      - 1273.8
      - 31.9
      - 1643.7
@@ -3993,16 +4013,16 @@ had zero unrouted nets and zero router violations.
      - 2.7
      - pass
    * - ``opd_maint``
-     - 1550bb2
-     - 540.0
-     - 31.8
-     - 1329.6
-     - 18.6
-     - 306.6
-     - 5.0
+     - 2dad24d
+     - 471.8
+     - 44.8
+     - 1252.5
+     - 18.1
+     - 338.1
+     - 5.1
      - pass
    * - ``opd_scrub``
-     - 1550bb2
+     - d1c02d8
      - 1312.8
      - 28.1
      - 1672.0
@@ -4011,7 +4031,7 @@ had zero unrouted nets and zero router violations.
      - 2.9
      - pass
    * - ``opd_init_seq``
-     - 1550bb2
+     - d1c02d8
      - 1130.7
      - 28.9
      - 1304.5
@@ -4074,31 +4094,31 @@ had zero unrouted nets and zero router violations.
      - 11.2
      - pass
    * - ``opd_rd_queue``
-     - 2774ab9
-     - 112.6
-     - 26.6
-     - 1086.4
-     - 9.9
-     - 586.9
-     - 13.1
+     - 2dad24d
+     - 57.7
+     - 21.5
+     - 1072.9
+     - 7.9
+     - 621.2
+     - 14.3
      - pass
    * - ``opd_wr_queue``
-     - 2774ab9
-     - 127.8
+     - 2dad24d
+     - 185.0
      - 40.0
-     - 1094.1
-     - 7.9
-     - 649.8
-     - 17.4
+     - 1116.5
+     - 10.2
+     - 554.0
+     - 18.4
      - pass
    * - ``opd_cmd_queue``
-     - 2774ab9
-     - 65.1
-     - 12.7
-     - 1075.5
-     - 10.9
-     - 644.5
-     - 17.0
+     - 2dad24d
+     - 231.5
+     - 10.2
+     - 1148.6
+     - 7.6
+     - 589.3
+     - 18.5
      - pass
    * - ``opd_wr_path``
      - a6a1582
@@ -4128,13 +4148,13 @@ had zero unrouted nets and zero router violations.
      - 15.6
      - pass
    * - ``opd_rd_path``
-     - 1550bb2
-     - 247.1
-     - 31.0
-     - 1275.7
-     - 10.7
-     - 657.5
-     - 23.2
+     - 800859a
+     - 356.0
+     - 31.9
+     - 1275.3
+     - 14.8
+     - 548.6
+     - 17.5
      - pass
 
 The drop of 13 of the 17 units is above the 280 ps margin of the paths
@@ -4143,35 +4163,31 @@ between units in section 8.2; only ``opd_dfi_cmd``, ``opd_scrub``,
 Whether the drop falls on paths that leave the unit was not checked for
 these runs.
 
-``opd_rd_path`` needs more memory to route than the machine has. Three
-attempts on earlier commits, with its RTL unchanged since, were stopped by
-the kernel for lack of memory early in the first iteration of the detailed
-router: at 14.2 GB beside a testbench build, then at 24.3 GB alone with four
-threads and at 24.4 GB alone with two, all at 10% core utilization. At 20%
-utilization, as the unit is now listed, ``make pnr``'s flow ran it on commit
-df2920c to global route: no overflow on any layer, worst setup slack
-+136.4 ps at WC with TNS 0 after the repair of that step, and a peak of
-1.8 GB. The detailed route was then started from that global route, alone
-on the machine, three times. With eight threads the router's own count of
-its memory rose with the share of the first iteration done, 8.2 GB at 10%,
-15.5 GB at 20% and 18.3 GB at 30%, and the run was stopped there, before
-the kernel would have stopped it. With eight threads and two allocation
-arenas (``MALLOC_ARENA_MAX=2``) it was 8.1 GB at 10%, and with two threads
-7.0 GB at 10%, so the growth comes neither from the allocator nor from the
-number of threads.
+``opd_rd_path`` is laid out at 35% core utilization. At 10% and 20% it
+needed more memory to route than the build machine has (23.5 GB, no swap).
+Three attempts at 10%, with the same RTL, were stopped by the kernel for
+lack of memory early in the first iteration of the detailed router, and at
+20% the router's own count of its memory rose with the share of the first
+iteration done (8.2 GB at 10%, 15.5 GB at 20% and 18.3 GB at 30%). Neither
+two allocation arenas (``MALLOC_ARENA_MAX=2``) nor two threads changed that
+growth. The detailed router splits the core into tiles of seven by seven
+GCells, one worker each, and routes them in four interleaved sets. Every
+routed worker of a set is kept until the set ends (up to 1,024 at a time),
+and at 35% the core holds 265 by 265 GCells, about 360 workers a set, so
+the peak grows with the core area rather than with the number of threads. A layout at 20%
+passed on commit 1550bb2 only with a 24 GB swap file added to the machine,
+with a peak of 23.2 GB resident.
 
-The layout in the table ran the flow with the settings of its line in
+At 35% the core is 22,237 um2 instead of 38,966 um2, and the 5,196 pins of
+the unit take under half of the 10,904 pin positions on M4 to M7. The
+layout in the table ran the flow with the settings of its line in
 ``syn/pnr_units.txt`` and then ``syn/signoff.tcl``, the steps of
-``syn/run_pnr.sh`` for one unit, on a copy of commit 1550bb2, with eight
-threads, alone on the machine, after a 24 GB swap file had been added to its
-23.5 GB of memory. The swap file is a setting of the machine, not of the
-flow. The first iteration of the detailed
-router ended at 22.7 GB with 9,416 violations, the peak of the router was
-23.7 GB by its own count and 23.2 GB resident by the check, at most about
-0.7 GB of swap was in use in the 30-second samples taken, and the later
-iterations left 891, 442, 10 and then no violation. The whole flow took 41
-minutes, of which the detailed route took 20. Without swap this unit cannot be routed on a
-machine of this size.
+``syn/run_pnr.sh`` for one unit, on a copy of commit 800859a, whose RTL is
+that of the current commit, with eight threads and nothing else on the
+machine but short synthesis runs of the command queue. Global routing left
+no overflow. The first iteration of the detailed router ended with 9,807
+violations at 16.2 GB, the later ones left 960, 439, 3, 1, 1 and then
+none, and the router peaked at 17.5 GB resident. The whole flow took 70 minutes, of which the detailed route took 37.
 
 8.4 Netlist checks
 ------------------

@@ -103,7 +103,7 @@ known issues).
 | One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_queue` and `opd_refresh` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
 | M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
 | `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run here on the current RTL and testbench. The project's CI run of commit 2ca7fac (the row guards and the park stack) passed in 1,768 s, on a machine whose cores are not known here | `make ci` |
-| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, from two sets of runs (no single `syn/check_pnr.py` run covers all 17). 13 of them are on the current RTL. `opd_scheduler` was laid out again on commit 326f352 (the current RTL), alone on the machine with eight threads in 48.5 minutes: +26.7 ps at WC, hold +36.7 ps at WC and +17.6 ps at BC, drop 293.4 ps, 12.8 GB. `opd_rd_queue`, `opd_wr_queue` and `opd_cmd_queue` have changed since their layouts on commit 2774ab9 (the burst-age order of the read queue and the miss summaries), and `opd_maint` since its layout on commit 1550bb2 (the REF fence); these four were not laid out again. The units with the row guards and the park stack, on commit 2774ab9, one at a time: `opd_wr_queue` (+127.8 ps, hold +40.0 and +7.9 ps, 17.4 GB), `opd_rd_queue` (+112.6 ps, hold +26.6 and +9.9 ps, 13.1 GB) and `opd_cmd_queue` (+65.1 ps, hold +12.7 and +10.9 ps, 17.0 GB) with eight threads and nothing else on the machine, and `opd_rob` (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_dfi_cmd` (+1273.8 ps at WC), `opd_maint` (+540.0 ps), `opd_scrub` (+1312.8 ps), `opd_init_seq` (+1130.7 ps), `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps), `opd_bank_timing` (synthesized flat, +1124.3 ps) and `opd_rd_path` (+247.1 ps, hold +31.0 and +10.7 ps, 23.2 GB, which needed a swap file beside the 23.5 GB of the machine; see the known issues). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
+| Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, all on the RTL of the current commit, from several runs (no single `syn/check_pnr.py` run covers all 17). Laid out on the current settings, one unit at a time with eight threads and nothing else on the machine, and collected in one build folder: `opd_cmd_queue` (synthesized flat to 37,797 cells, +231.5 ps at WC, hold +10.2 ps at WC and +7.6 ps at BC, 18.5 GB, 69 minutes), `opd_maint` (+471.8 ps, hold +44.8 and +18.1 ps, 5.1 GB), `opd_rd_queue` (+57.7 ps, hold +21.5 and +7.9 ps, 14.3 GB), `opd_wr_queue` (+185.0 ps, hold +40.0 and +10.2 ps, 18.4 GB) and `opd_rd_path` at 35% core utilization (+356.0 ps, hold +31.9 and +14.8 ps, 17.5 GB without swap, 70 minutes, on a copy of commit 800859a with the same RTL, beside short synthesis runs). `opd_scheduler` on commit 326f352 (the current RTL), in the same way in 48.5 minutes: +26.7 ps at WC, hold +36.7 ps at WC and +17.6 ps at BC, drop 293.4 ps, 12.8 GB. `opd_rob` on commit 2774ab9 (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. `opd_dfi_cmd` (+1273.8 ps at WC), `opd_scrub` (+1312.8 ps) and `opd_init_seq` (+1130.7 ps) again by `make pnr` on commit d1c02d8 in the same folder, beside a CI run, with the figures of their runs on 1550bb2. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps) and `opd_bank_timing` (synthesized flat, +1124.3 ps). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea, before the row guards and the park stack (not run on the current RTL), all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
 ## Known issues
@@ -138,6 +138,11 @@ they run and report without failing the suite.
   the urgent round trip to keep R at its rate, which these round trips do
   not meet, so in such a load the bound can be missed when the older reads
   hold many more than 12 lines. The design has not been changed for it.
+  A further gap was found by reading the bound and the RTL, not by a test.
+  The write slots that may cut in while urgent reads wait stretch the L_U
+  term of section 6.4 but not B_old, which counts 2 cycles a line, so a long
+  B_old stream can lose R time to write slots even when every line hits its
+  row. No test sets up such a stream.
 - Across `urgent_mix` 8.2% to 11.4% of the rows opened are closed again
   without a CAS, and 8.6% and 9.1% in `rand_bw` (11.6% and 11.9% before the
   bank restraint). Rows closed by a PREA without a CAS fell from 26 to 60
@@ -194,28 +199,25 @@ they run and report without failing the suite.
   design.
 - Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
   seed 27 and the normal read bound misses of `bound_mix_rand` are missed
-  targets. `opd_rd_queue`, `opd_wr_queue`, `opd_cmd_queue` and `opd_maint`
-  have changed since their layouts. `make netlist`, the
-  mutants, the coverage build and `.ci/run` have not run here on the
-  current RTL. `opd_rob`,
+  targets. `make netlist`, the mutants and the coverage build have not run
+  here on the current RTL. No single run of `make pnr` covers all 17 units.
+  The eight units laid out this way share one build folder, and the other
+  nine come from runs on earlier commits with the same RTL
+  (Microarchitecture, section 8.3). `make pnr` lays out one unit at a time
+  by default, and those five layouts and that of `opd_scheduler` took 5.2
+  hours together, so a full run takes most of a working day on this
+  machine. `opd_rob`,
   `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were laid out
-  beside top-level testbench builds or runs, not alone on the machine.
-  `opd_rd_path` routes only with more memory than the machine has: its
-  detailed router peaked at 23.7 GB by its own count (23.2 GB resident), and
-  the run that passed had a 24 GB swap file added to the machine, of which
-  at most about 0.7 GB was used. Three earlier routes at 10% and three at
-  20% without swap were stopped for lack of memory (Microarchitecture,
-  section 8.3), so `make pnr` on a machine like this one without swap fails
-  in that unit. The drop from floorplan to routed setup
-  slack is above the 280 ps margin of the paths between units in
-  `make synth` in 13 of the 17 units (293.4 ps in `opd_scheduler` to
-  657.5 ps in `opd_rd_path`; below it only `opd_dfi_cmd`, `opd_scrub`,
-  `opd_init_seq` and `opd_alert_replay`); whether it falls on paths that
-  leave the unit was not checked. The `port` and `queue` smoke builds of
-  `make netlist` needed more than the 10 GB address space per process that
-  the target allows by default, with an earlier testbench build; with the
-  current one they passed at `NETLIST_MEM_GB=16` (6.1 and 2.3 GB resident)
-  and were not run at 10 GB.
+  beside top-level testbench builds or runs, not alone on the machine. The
+  drop from floorplan to routed setup slack is above the 280 ps margin of
+  the paths between units in `make synth` in 13 of the 17 units (293.4 ps
+  in `opd_scheduler` to 645.2 ps in `opd_wr_path`; below it only
+  `opd_dfi_cmd`, `opd_scrub`, `opd_init_seq` and `opd_alert_replay`);
+  whether it falls on paths that leave the unit was not checked. The `port`
+  and `queue` smoke builds of `make netlist` needed more than the 10 GB
+  address space per process that the target allows by default, with an
+  earlier testbench build; with the current one they passed at
+  `NETLIST_MEM_GB=16` (6.1 and 2.3 GB resident) and were not run at 10 GB.
 - The test list is not run at the reduced sizes (`TB_SIZES=small`). A
   probe of 81 of its runs (the `admit_*`, `urgent_*`, `lend_*`, `rob_*`,
   `read_bound_*`, `write_bound_*`, `bound_mix_*`, `rand_4port`, `rand_ids`
@@ -304,7 +306,12 @@ of the paths inside one unit and of each pair of units, and every path
 between two units within 400 ps of the clock (`crossing.txt`). `make pnr` lays out
 each unit listed in `syn/pnr_units.txt` with the one flow configuration and
 SDC, because the full design is far past 40,000 cells, and checks routing,
-router DRC and setup and hold slack at the WC and BC corners. `make netlist`
+router DRC and setup and hold slack at the WC and BC corners. It needs
+`FLOW_HOME` to name the OpenROAD flow, and it runs one unit at a time,
+because the larger units need up to 19 GB to route. `PNR_JOBS` runs more
+at once on a machine with more memory, and `PNR_UNITS` lays out only the
+units it names, while the check still reads all of them from the build
+folder. `make netlist`
 synthesizes each unit listed in `dv/netlist/units.txt` alone, starts its
 netlist from X in Icarus and runs `smoke` with the netlists in place of
 their RTL in the top-level testbench.
