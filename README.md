@@ -96,13 +96,13 @@ known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 91.7% and 91.6% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing, picks in burst-age order | proof | proved by k-induction, 4 entries, with the assumptions of the known issues; the age matrix's insertion and move rules proved on 6 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, five runs at a time beside `make synth`: 289 passed and the 7 known failures failed (`urgent_mix` seed 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19, `urgent_preempt_refresh` seed 1). The 28 `lost_sre_*` runs and `urgent_preempt_refresh` seed 1 ran again on the current testbench, the others on the testbench before the restart of `lost_sre_worst`, which no other test uses. A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes, and passed on the RTL before the burst-age order as well (worst margins 33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit benches passed on the current RTL (`bank_timing` 16 runs, `cmd_queue` 36, `maint` 32, `axi_port` 12) | `make test`, `make unit` |
-| RTL line and branch coverage | 90% of lines and of branches | 98.5% of lines and 98.4% of branches over the 275 runs of the test list, every cover point of the test plan reached, on commit 7dcb4ea, before the row guards and the park stack. Not measured on the current RTL | `make ci` (coverage build of the test list) |
+| Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, five runs at a time beside `make synth`: 289 passed and the 7 known failures failed (`urgent_mix` seed 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19, `urgent_preempt_refresh` seed 1). The 28 `lost_sre_*` runs and `urgent_preempt_refresh` seed 1 ran again on the current testbench, the others on the testbench before the restart of `lost_sre_worst`, which no other test uses. A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes, and passed on the RTL before the burst-age order as well (worst margins 33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit benches passed on the current RTL (`bank_timing` 16 runs, `cmd_queue` 36, `maint` 32, `axi_port` 12). The coverage build of the `.ci/run` below on commit d1c02d8 gave the same 289 passes and 7 known failures, and the unit benches passed there again | `make test`, `make unit` |
+| RTL line and branch coverage | 90% of lines and of branches | 98.6% of lines and 98.5% of branches over the 296 runs of the test list, every cover point of the test plan reached (one point excluded), on commit d1c02d8 (the current RTL), in the `.ci/run` below | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +291.3 ps, 0 failing endpoints, 1,296,225 cells, 162,939 um2, on commit 3c31dfa (the current RTL), 59 minutes of synthesis with six threads beside a run of the test list and testbench builds, peak 5.2 GB | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +367.8 ps, from `opd_scheduler` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +291.3 ps, in the read queue of `opd_cmd_queue`, on commit 3c31dfa (the current RTL) | `make synth` |
-| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit 7dcb4ea, before the row guards and the park stack, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived. Not run on the current RTL, in which the rows of `opd_rob`, `opd_scheduler`, `opd_wr_queue`, `opd_rd_queue` and `opd_refresh` point at their new lines (`mutants/check.py`: 41 rows pass) | `make ci` (mutant step) |
-| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit 7dcb4ea; `opd_wr_path` and `opd_rd_path`, which they mutate, are unchanged since | `make mutants` (`mutants/equiv/run.sh`) |
-| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run here on the current RTL and testbench. The project's CI run of commit 2ca7fac (the row guards and the park stack) passed in 1,768 s, on a machine whose cores are not known here | `make ci` |
+| One-line RTL mutants killed | every row killed, proved equivalent or waived (at most two) | On commit d1c02d8 (the current RTL), in the `.ci/run` below, 41 rows: 37 killed, M19 and M28 survived and are proved equivalent by eqy (next row), M14 and M21 waived | `make ci` (mutant step) |
+| M19 and M28 equivalent to the design | proof | proved by eqy with the configuration copies on commit d1c02d8, in the mutant step of the `.ci/run` below | `make mutants` (`mutants/equiv/run.sh`) |
+| `.ci/run` wall time on 2 cores (`taskset -c 0,1`), clean clone, empty HOME | 90 minutes (CI stops at 120) | 3,764 s (62.7 minutes) on a clean clone of commit 7dcb4ea, before the row guards and the park stack, exit 0. Not run here on 2 cores since. On a clean clone of commit d1c02d8 (the current RTL and testbench) with an empty HOME, on eight cores beside three small layouts, exit 0 in 2,726 s (test build and list 1,735 s: 289 passed and the 7 known failures failed) | `make ci` |
 | Unit layouts at 400 MHz: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit of `syn/pnr_units.txt` | All 17 units laid out and passing with zero unrouted nets and zero router violations, all on the RTL of the current commit, from several runs (no single `syn/check_pnr.py` run covers all 17). Laid out on the current settings, one unit at a time with eight threads and nothing else on the machine, and collected in one build folder: `opd_cmd_queue` (synthesized flat to 37,797 cells, +231.5 ps at WC, hold +10.2 ps at WC and +7.6 ps at BC, 18.5 GB, 69 minutes), `opd_maint` (+471.8 ps, hold +44.8 and +18.1 ps, 5.1 GB), `opd_rd_queue` (+57.7 ps, hold +21.5 and +7.9 ps, 14.3 GB), `opd_wr_queue` (+185.0 ps, hold +40.0 and +10.2 ps, 18.4 GB) and `opd_rd_path` at 35% core utilization (+356.0 ps, hold +31.9 and +14.8 ps, 17.5 GB without swap, 70 minutes, on a copy of commit 800859a with the same RTL, beside short synthesis runs). `opd_scheduler` on commit 326f352 (the current RTL), in the same way in 48.5 minutes: +26.7 ps at WC, hold +36.7 ps at WC and +17.6 ps at BC, drop 293.4 ps, 12.8 GB. `opd_rob` on commit 2774ab9 (+89.5 ps, hold +9.6 and +12.3 ps, 12.7 GB) with six threads, beside testbench runs and a short Verilator build in its first nine minutes. `opd_dfi_cmd` (+1273.8 ps at WC), `opd_scrub` (+1312.8 ps) and `opd_init_seq` (+1130.7 ps) again by `make pnr` on commit d1c02d8 in the same folder, beside a CI run, with the figures of their runs on 1550bb2. On commit 1550bb2, one unit at a time with eight threads and nothing else on the machine: `opd_port_arb` (+179.6 ps, hold +7.4 ps at WC, 14.5 GB), `opd_alert_replay` (+148.0 ps), `opd_regs` (+554.9 ps) and `opd_bank_timing` (synthesized flat, +1124.3 ps). On commit a6a1582, with six threads, beside testbench builds: `opd_axi_wr_split` (+784.9 ps at WC, hold +28.3 ps at WC and +16.1 ps at BC, peak 11.2 GB) and `opd_wr_path` (+911.9 ps, hold +29.8 and +0.2 ps, 17.8 GB). On commit df2920c, beside testbench builds and a CI run: `opd_axi_rd_split` (+73.7 ps, hold +36.8 and +6.7 ps, 15.6 GB). Microarchitecture, section 8.3, gives the table | `make pnr` |
 | Unit netlists in place of their RTL in `smoke`, and each unit reset from X in Icarus with every control output known | every unit of `dv/netlist/units.txt` passes both | On commit 7dcb4ea, before the row guards and the park stack (not run on the current RTL), all 21 unit netlists (15 units) pass the X check and the `core`, `port` and `queue` smoke builds pass, in two runs: the whole target, which reused the synthesis of every unit but `opd_rob` from a run on the same RTL of those units, and in which the `port` build stopped on the unpacked age-matrix port, then the `port` units alone with the wrapper that packs such ports (Microarchitecture, section 8.4). Both ran with `NETLIST_MEM_GB=16`, not at the 10 GB default. The whole `opd_top` netlist is not simulated | `make netlist` (`dv/netlist/run.sh`) |
 
@@ -199,14 +199,14 @@ they run and report without failing the suite.
   design.
 - Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
   seed 27 and the normal read bound misses of `bound_mix_rand` are missed
-  targets. `make netlist`, the mutants and the coverage build have not run
-  here on the current RTL. No single run of `make pnr` covers all 17 units.
-  The eight units laid out this way share one build folder, and the other
-  nine come from runs on earlier commits with the same RTL
-  (Microarchitecture, section 8.3). `make pnr` lays out one unit at a time
-  by default, and those five layouts and that of `opd_scheduler` took 5.2
-  hours together, so a full run takes most of a working day on this
-  machine. `opd_rob`,
+  targets. `make netlist` has not run here on the current RTL. No single
+  run of `make pnr` covers all 17 units. Eight were laid out on the current
+  settings and share one build folder, and the other nine come from runs on
+  earlier commits with the same RTL (Microarchitecture, section 8.3).
+  `make pnr` lays out one unit at a time by default, and the layouts of
+  `opd_cmd_queue`, `opd_maint`, `opd_rd_queue`, `opd_wr_queue`,
+  `opd_rd_path` and `opd_scheduler` alone took 5.2 hours, so a full run
+  takes most of a working day on this machine. `opd_rob`,
   `opd_axi_wr_split`, `opd_wr_path` and `opd_axi_rd_split` were laid out
   beside top-level testbench builds or runs, not alone on the machine. The
   drop from floorplan to routed setup slack is above the 280 ps margin of
