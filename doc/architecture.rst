@@ -3980,7 +3980,8 @@ reported from another machine of this size. The results of the eight units
 laid out by these two sets of runs were collected in one build folder, and
 those of the other nine come from the earlier runs above, so no single run
 of ``syn/check_pnr.py`` covers all 17. A run of all 17 one at a time was not
-made. These five runs and that of ``opd_scheduler`` took 5.2 hours together.
+made. The layouts of the five units on 2dad24d and 800859a and that of
+``opd_scheduler`` took 5.2 hours together.
 
 The results are given in the table below, as ``syn/check_pnr.py`` reports
 them. Slack and TNS are in ps, and a unit passes with every net routed, no
@@ -4174,20 +4175,17 @@ growth. The detailed router splits the core into tiles of seven by seven
 GCells, one worker each, and routes them in four interleaved sets. Every
 routed worker of a set is kept until the set ends (up to 1,024 at a time),
 and at 35% the core holds 265 by 265 GCells, about 360 workers a set, so
-the peak grows with the core area rather than with the number of threads. A layout at 20%
-passed on commit 1550bb2 only with a 24 GB swap file added to the machine,
+the peak grows with the core area rather than with the number of threads.
+A layout at 20% passed on commit 1550bb2 only with a 24 GB swap file added to the machine,
 with a peak of 23.2 GB resident.
 
 At 35% the core is 22,237 um2 instead of 38,966 um2, and the 5,196 pins of
-the unit take under half of the 10,904 pin positions on M4 to M7. The
-layout in the table ran the flow with the settings of its line in
-``syn/pnr_units.txt`` and then ``syn/signoff.tcl``, the steps of
-``syn/run_pnr.sh`` for one unit, on a copy of commit 800859a, whose RTL is
-that of the current commit, with eight threads and nothing else on the
-machine but short synthesis runs of the command queue. Global routing left
+the unit take under half of the 10,904 pin positions on M4 to M7. In the
+layout of the table, run as given above, global routing left
 no overflow. The first iteration of the detailed router ended with 9,807
 violations at 16.2 GB, the later ones left 960, 439, 3, 1, 1 and then
-none, and the router peaked at 17.5 GB resident. The whole flow took 70 minutes, of which the detailed route took 37.
+none, and the router peaked at 17.5 GB resident. The whole flow took 70
+minutes, of which the detailed route took 37.
 
 8.4 Netlist checks
 ------------------
