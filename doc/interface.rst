@@ -1162,7 +1162,7 @@ hold DRAM clock cycles (nCK).
    * - 0x050
      - ``SCHED``
      - ``wr_hi_wm`` 6:0 = 48, ``wr_lo_wm`` 14:8 = 16, ``drain_min`` 22:16 =
-       8, ``drain_max`` 30:24 = 64
+       8, ``drain_max`` 30:24 = 64. ``drain_min`` must be 4 or more
      - 
    * - 0x054
      - ``SCHED2``

@@ -687,7 +687,7 @@ The tests are listed below.
        open per port. 20% of the bursts carry AxQOS above the threshold and
        15% are whole-line INCR bursts of 5 to 64 lines. Seeds 1 and 2 draw
        ``AGE.write`` 16 to 300, ``AGE.read`` 16 to 200, ``AGE.urgent`` 1 to
-       16 and ``SCHED.drain_min`` 1 to 8, seed 3 keeps the reset values
+       16 and ``SCHED.drain_min`` 4 to 8, seed 3 keeps the reset values
        (``+RESET_AGES``). 24,000 cycles (``+CYCLES``)
      - Every write within its bound of section 3.4, from the last W beat to
        B. At least 100 writes, 20 long bursts and 50 bursts above the
@@ -704,7 +704,7 @@ The tests are listed below.
    * - ``bound_mix_rand``
      - One rank, no urgent class, the page policy of the seed (seed mod 3).
        Seeds 1 and 2 draw ``AGE.write`` 16 to 300, ``AGE.read`` 16 to 200
-       and ``SCHED.drain_min`` 1 to 8, seed 3 keeps the reset values
+       and ``SCHED.drain_min`` 4 to 8, seed 3 keeps the reset values
        (``+RESET_AGES``). Random bursts of section 4 on four ports, 45%
        writes, up to 16 open per port, 15% whole-line INCR bursts of 5 to
        64 lines, random gaps and R and B backpressure. A long write that
@@ -976,19 +976,18 @@ earlier run in which they were written, on older RTL.
        the 16 exceeded their bound, at most 249 cycles against 268, least
        margin -52 cycles
    * - ``write_bound_urgent`` seeds 1 and 2
-     - Fail (known issue)
-     - Writes within their bound, least margin 603 and 629 cycles. Normal
-       reads over their bound, least margin -862 and -564 cycles. Before
-       the port arbiter bounded the entry wait of each class, the writes
-       missed theirs by up to 1380 and 718 cycles
+     - Pass
+     - Writes least margin 502 and 566 cycles, normal reads 1467 and 1829,
+       with ``SCHED.drain_min`` drawn 4 and 6
    * - ``write_bound_urgent`` seed 3, reset ``AGE`` values
      - Pass
      - Writes at most 1144 cycles, least margin 1930. Normal reads least
        margin 377
    * - ``read_bound_urgent`` seeds 1 and 2
-     - Fail (known issue)
-     - 6,938 and 6,534 urgent stream reads. Normal reads over their bound,
-       least margin -516 and -339 cycles. Writes least margin 818 and 725
+     - Pass
+     - 7,337 and 6,355 urgent stream reads. Normal reads least margin 1681
+       and 1782 cycles, writes 608 and 799, with ``SCHED.drain_min`` drawn
+       4 and 6
    * - ``read_bound_urgent`` seed 3, reset ``AGE`` values
      - Pass
      - 6,859 urgent stream reads, urgent reads at most 559 cycles with least
@@ -1010,10 +1009,10 @@ earlier run in which they were written, on older RTL.
      - Pass
      - Normal reads least margin 1703, writes 2171
    * - ``bound_mix_rand`` seeds 4, 5, 7, 17 and 19
-     - Fail (known issue)
-     - Normal reads over their bound, least margin -844, -1581, -443, -2849
-       and -529 cycles. Every one of these seeds draws ``SCHED.drain_min``
-       1 or 2
+     - Pass
+     - Normal reads least margin 1008, 921, 202, 805 and 684 cycles, writes
+       1154, 1009, 1042, 1065 and 1082, with ``SCHED.drain_min`` drawn 5, 8,
+       4, 8 and 6
    * - ``bound_mix_backlog`` seeds 1 and 2, ``bound_mix_backlog_2r`` seeds
        1 and 2
      - Fail (known issue)

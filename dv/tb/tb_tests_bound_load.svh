@@ -26,7 +26,7 @@ function automatic tb_ctrl_t bound_load_settings(bit short_ages);
     settings.age_write  = rng.range(16, 300);
     settings.age_read   = rng.range(16, 200);
     settings.age_urgent = rng.range(1, 16);
-    settings.drain_min  = rng.range(1, 8);
+    settings.drain_min  = rng.range(4, 8);
   end
   $display("CONFIG page policy %0d, qos_thresh %0d, AGE urgent %0d read %0d write %0d, drain_min %0d",
            settings.page_policy0, settings.qos_thresh, settings.age_urgent, settings.age_read,

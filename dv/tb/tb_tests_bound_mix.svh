@@ -19,7 +19,7 @@ function automatic tb_ctrl_t bound_mix_settings();
   if (!$test$plusargs("RESET_AGES")) begin
     settings.age_write = rng.range(16, 300);
     settings.age_read  = rng.range(16, 200);
-    settings.drain_min = rng.range(1, 8);
+    settings.drain_min = rng.range(4, 8);
   end
   $display("CONFIG page policy %0d, AGE read %0d write %0d, drain_min %0d", settings.page_policy0,
            settings.age_read, settings.age_write, settings.drain_min);

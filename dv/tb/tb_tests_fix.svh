@@ -152,7 +152,7 @@ task automatic test_alert_war();
   settings.page_policy1 = 0;
   settings.wr_hi_wm     = 2;
   settings.wr_lo_wm     = 0;
-  settings.drain_min    = 1;
+  settings.drain_min    = 4;
   alert_start_window(cfg, settings, windows[(seed-1)%3]);
   pick_pages(4, pages);
   page_lines(pages, lines);

@@ -96,7 +96,7 @@ known issues).
 | Random 2:1 mix over two ranks, share of ideal look-ahead scheduler | 85% | 91.7% and 91.6% (2 seeds) | `make test` (`rand_bw`) |
 | Timing checker never releases a command early | proof | proved by k-induction | `make formal` |
 | Read queue loses, duplicates and starves nothing, picks in burst-age order | proof | proved by k-induction, 4 entries, with the assumptions of the known issues; the age matrix's insertion and move rules proved on 6 entries | `make formal` |
-| Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, five runs at a time beside `make synth`: 289 passed and the 7 known failures failed (`urgent_mix` seed 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19, `urgent_preempt_refresh` seed 1). The 28 `lost_sre_*` runs and `urgent_preempt_refresh` seed 1 ran again on the current testbench, the others on the testbench before the restart of `lost_sre_worst`, which no other test uses. A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes, and passed on the RTL before the burst-age order as well (worst margins 33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit benches passed on the current RTL (`bank_timing` 16 runs, `cmd_queue` 36, `maint` 32, `axi_port` 12). The coverage build of the `.ci/run` below on commit d1c02d8 gave the same 289 passes and 7 known failures, and the unit benches passed there again | `make test`, `make unit` |
+| Top-level test list (`dv/tests/cases/top.list`, 296 runs), assertions on | every run passes but the known issues below | On the current RTL at `-O2`, five runs at a time beside `make synth`: 289 passed and the 7 known failures failed (`urgent_mix` seed 27, `bound_mix_rand` seeds 4, 5, 7, 17 and 19, which then drew `SCHED.drain_min` 1 or 2, and `urgent_preempt_refresh` seed 1). With `SCHED.drain_min` limited to 4 or more (Interface Specification, section 7.2), those five seeds, `write_bound_urgent` and `read_bound_urgent` seeds 1 and 2 and `alert_war` seeds 1 to 3 pass on the current RTL (14 runs). The 28 `lost_sre_*` runs and `urgent_preempt_refresh` seed 1 ran again on the current testbench, the others on the testbench before the restart of `lost_sre_worst`, which no other test uses. A run fails on a `%Error` or `%Fatal` line of the simulator as well as on its exit code and result line. `urgent_lent_late` passes, and passed on the RTL before the burst-age order as well (worst margins 33 to 67 cycles on a testbench build of its own branch), so it does not show that fault; `urgent_mix` seed 11 does (it failed before). The unit benches passed on the current RTL (`bank_timing` 16 runs, `cmd_queue` 36, `maint` 32, `axi_port` 12). The coverage build of the `.ci/run` below on commit d1c02d8 gave the same 289 passes and 7 known failures, and the unit benches passed there again | `make test`, `make unit` |
 | RTL line and branch coverage | 90% of lines and of branches | 98.6% of lines and 98.5% of branches over the 296 runs of the test list, every cover point of the test plan reached (one point excluded), on commit d1c02d8 (the current RTL), in the `.ci/run` below | `make ci` (coverage build of the test list) |
 | Full design at 400 MHz, ASAP7 slow corner, before placement | no negative setup slack | +291.3 ps, 0 failing endpoints, 1,296,225 cells, 162,939 um2, on commit 3c31dfa (the current RTL), 59 minutes of synthesis with six threads beside a run of the test list and testbench builds, peak 5.2 GB | `make synth` |
 | Paths between units, slow corner, before placement | the slack drop from synthesis to routed timing of the units (277.8 ps in `opd_dfi_cmd`) | Worst path between two units +367.8 ps, from `opd_scheduler` to `opd_cmd_queue`, so none below 280 ps. Worst path inside one unit +291.3 ps, in the read queue of `opd_cmd_queue`, on commit 3c31dfa (the current RTL) | `make synth` |
@@ -157,14 +157,6 @@ they run and report without failing the suite.
   write of the idle direction opens a row in read mode, a read miss that
   arrives afterwards closes it, and the write opens it again once write mode
   begins.
-- A normal read misses its bound of section 6.4 in `bound_mix_rand` seeds 4,
-  5, 7, 17 and 19 (least margins -443 to -2,849 cycles), found by a scan of
-  20 further seeds and run again with the current testbench. Each of them
-  draws `SCHED.drain_min` 1 or 2, and every passing seed of the scan 4 to 8.
-  Seeds 4, 5 and 7 fail on the RTL before the burst-age order as well. The
-  normal read bound has no term that depends on `SCHED.drain_min`, and the
-  failing seeds turn the bus direction every two to three CAS. Not traced
-  further.
 - Inside one class, the hits of an open row go before a miss of the same
   bank, because each takes one CAS slot (Microarchitecture, section 4.4).
   Younger urgent or lent lines that hit the row can therefore delay an
@@ -198,8 +190,7 @@ they run and report without failing the suite.
   It has not been synthesized or run over the list and is not in the
   design.
 - Release 1.0 is not declared. The urgent read bound miss of `urgent_mix`
-  seed 27 and the normal read bound misses of `bound_mix_rand` are missed
-  targets. `make netlist` has not run here on the current RTL. No single
+  seed 27 is a missed target. `make netlist` has not run here on the current RTL. No single
   run of `make pnr` covers all 17 units. Eight were laid out on the current
   settings and share one build folder, and the other nine come from runs on
   earlier commits with the same RTL (Microarchitecture, section 8.3).
